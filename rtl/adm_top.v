@@ -67,8 +67,6 @@ module adm_top #(
   wire commit_clear;
   wire event_valid;
   wire [GROUP_W-1:0] event_group;
-  wire [`ADM_SEQ_W-1:0] event_seq;
-  wire [`ADM_STATE_W-1:0] event_state;
   wire [`ADM_TIME_W-1:0] event_arrival;
 
   // Drops
@@ -199,8 +197,6 @@ module adm_top #(
       .commit_clear(commit_clear),
       .event_valid(event_valid),
       .event_group(event_group),
-      .event_seq(event_seq),
-      .event_state(event_state),
       .event_arrival(event_arrival),
       .drop_valid(drop_valid),
       .drop_group(drop_group),
