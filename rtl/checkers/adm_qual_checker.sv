@@ -1,0 +1,173 @@
+// Qual and commit gate assertions
+`include "adm_defs.vh"
+
+module adm_qual_checker #(
+    parameter GROUPS  = 16,
+    parameter GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1
+) (
+    input wire clk,
+    input wire rst,
+    input wire desc_valid,
+    input wire outright_valid,
+    input wire [`ADM_ROW_W-1:0] outright_row,
+    input wire spread_valid,
+    input wire [`ADM_ROW_W-1:0] spread_row,
+    input wire [1:0] desc_count_reg,
+    input wire launch_live_reg,
+    input wire qual_valid,
+    input wire qual_first,
+    input wire qual_last,
+    input wire [`ADM_ROW_W-1:0] qual_row,
+    input wire [GROUP_W-1:0] qual_group,
+    input wire [`ADM_SEQ_W-1:0] qual_stamp,
+    input wire [`ADM_BANKS-1:0] qual_present,
+    input wire [`ADM_BANKS*`ADM_PRICE_W-1:0] qual_price,
+    input wire [`ADM_BANKS*`ADM_QTY_W-1:0] qual_qty,
+    input wire [`ADM_BANKS*`ADM_GEN_W-1:0] qual_gen,
+    input wire [`ADM_BANKS*`ADM_LEGS_W-1:0] qual_legs,
+    input wire pass_valid,
+    input wire [GROUP_W-1:0] pass_group,
+    input wire repend_valid,
+    input wire [GROUP_W-1:0] repend_group,
+    input wire squash_valid,
+    input wire [GROUP_W-1:0] squash_group
+);
+
+  localparam LAST_ROW = `ADM_ROWS - 1;
+
+  wire row_start = outright_valid && (outright_row == {`ADM_ROW_W{1'b0}});
+
+  // Passed stamps per group
+  // Only LIVE launches set the reference. A group without history launches
+  // with stamp 0 while STALE, and its first snapshot may carry any sequence.
+  reg [GROUPS-1:0] stamp_seen_reg;
+  reg [`ADM_SEQ_W-1:0] stamp_last_reg[0:GROUPS-1];
+  // Serial arithmetic: only the sign of the difference counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ADM_SEQ_W-1:0] stamp_step = qual_stamp - stamp_last_reg[qual_group];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire stamp_behind = stamp_seen_reg[qual_group] && stamp_step[`ADM_SEQ_W-1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stamp_seen_reg <= {GROUPS{1'b0}};
+    end else if (qual_valid && qual_first && launch_live_reg) begin
+      stamp_seen_reg[qual_group] <= 1'b1;
+      stamp_last_reg[qual_group] <= qual_stamp;
+    end
+  end
+
+  // Absent banks carry zeros
+  reg absent_dirty;
+  integer b;
+
+  always @* begin
+    absent_dirty = 1'b0;
+    for (b = 0; b < `ADM_BANKS; b = b + 1) begin
+      if (!qual_present[b] && ((qual_price[b*`ADM_PRICE_W+:`ADM_PRICE_W] != 0) ||
+                               (qual_qty[b*`ADM_QTY_W+:`ADM_QTY_W] != 0) ||
+                               (qual_gen[b*`ADM_GEN_W+:`ADM_GEN_W] != 0) ||
+                               (qual_legs[b*`ADM_LEGS_W+:`ADM_LEGS_W] != 0))) begin
+        absent_dirty = 1'b1;
+      end
+      if (qual_present[b] && (qual_qty[b*`ADM_QTY_W+:`ADM_QTY_W] == 0)) begin
+        absent_dirty = 1'b1;
+      end
+    end
+  end
+
+  // Network lanes in lockstep
+  assert property (@(posedge clk) disable iff (rst)
+      (outright_valid == spread_valid) && (!outright_valid || (outright_row == spread_row)))
+  else $error("qual: network lanes out of step");
+
+  assert property (@(posedge clk) disable iff (rst)
+      outright_valid && !(outright_row == LAST_ROW[`ADM_ROW_W-1:0]) |=>
+      outright_valid && (outright_row == $past(
+      outright_row
+  ) + 1'b1))
+  else $error("qual: network rows not consecutive");
+
+  // Descriptor queue
+  assert property (@(posedge clk) disable iff (rst) row_start |-> (desc_count_reg != 2'd0))
+  else $error("qual: row 0 without a descriptor");
+
+  assert property (@(posedge clk) disable iff (rst)
+      desc_valid && !row_start |-> (desc_count_reg < 2'd2))
+  else $error("qual: descriptor queue overflow");
+
+  // Gate outcomes
+  assert property (@(posedge clk) disable iff (rst) !(pass_valid && squash_valid))
+  else $error("qual: launch both passed and dropped");
+
+  assert property (@(posedge clk) disable iff (rst)
+      (squash_valid == repend_valid) && (!squash_valid || (squash_group == repend_group)))
+  else $error("qual: drop without re-pend");
+
+  assert property (@(posedge clk) disable iff (rst) squash_valid |=> !qual_valid [* 6])
+  else $error("qual: row of a dropped launch sent");
+
+  assert property (@(posedge clk) disable iff (rst)
+      pass_valid |=> qual_valid && qual_first && (qual_group == $past(
+      pass_group
+  )))
+  else $error("qual: passed launch without row 0");
+
+  // Rows of a passed launch
+  assert property (@(posedge clk) disable iff (rst)
+      qual_valid |-> (qual_first == (qual_row == {`ADM_ROW_W{1'b0}})) &&
+      (qual_last == (qual_row == LAST_ROW[`ADM_ROW_W-1:0])))
+  else $error("qual: first or last flag wrong");
+
+  assert property (@(posedge clk) disable iff (rst)
+      qual_valid && !qual_last |=> qual_valid && (qual_row == $past(
+      qual_row
+  ) + 1'b1) && $stable(
+      qual_group
+  ) && $stable(
+      qual_stamp
+  ))
+  else $error("qual: rows of a launch not consecutive");
+
+  assert property (@(posedge clk) disable iff (rst) qual_valid && !qual_first |-> $past(qual_valid))
+  else $error("qual: row without its predecessor");
+
+  assert property (@(posedge clk) disable iff (rst) qual_valid |-> !absent_dirty)
+  else $error("qual: absent result with a value, or a present one with quantity 0");
+
+  assert property (@(posedge clk) disable iff (rst) qual_valid && qual_first |-> !stamp_behind)
+  else $error("qual: passed stamp went backwards for group %0d", qual_group);
+
+endmodule
+
+bind adm_qual adm_qual_checker #(
+    .GROUPS (GROUPS),
+    .GROUP_W(GROUP_W)
+) u_qual_checker (
+    .clk(clk),
+    .rst(rst),
+    .desc_valid(desc_valid),
+    .outright_valid(outright_valid),
+    .outright_row(outright_row),
+    .spread_valid(spread_valid),
+    .spread_row(spread_row),
+    .desc_count_reg(desc_count_reg),
+    .launch_live_reg(launch_live_reg),
+    .qual_valid(qual_valid),
+    .qual_first(qual_first),
+    .qual_last(qual_last),
+    .qual_row(qual_row),
+    .qual_group(qual_group),
+    .qual_stamp(qual_stamp),
+    .qual_present(qual_present),
+    .qual_price(qual_price),
+    .qual_qty(qual_qty),
+    .qual_gen(qual_gen),
+    .qual_legs(qual_legs),
+    .pass_valid(pass_valid),
+    .pass_group(pass_group),
+    .repend_valid(repend_valid),
+    .repend_group(repend_group),
+    .squash_valid(squash_valid),
+    .squash_group(squash_group)
+);
