@@ -1,0 +1,215 @@
+// Conflation and egress assertions
+`include "adm_defs.vh"
+
+module adm_conflate_checker #(
+    parameter GROUPS = 16,
+    parameter GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    parameter SKID_DEPTH = 4,
+    parameter CREDIT_W = 3
+) (
+    input wire clk,
+    input wire rst,
+    input wire qual_valid,
+    input wire qual_first,
+    input wire qual_last,
+    input wire [`ADM_ROW_W-1:0] qual_row,
+    input wire [GROUP_W-1:0] qual_group,
+    input wire [GROUPS*`ADM_ENTRIES-1:0] dirty_reg,
+    input wire [GROUPS*`ADM_ENTRIES-1:0] latest_valid_reg,
+    input wire [GROUPS*`ADM_ENTRIES-1:0] sent_valid_reg,
+    input wire b_fire,
+    input wire [GROUP_W-1:0] a_group_reg,
+    input wire [`ADM_ENTRY_W-1:0] pick_entry,
+    input wire [`ADM_ENTRIES-1:0] entry_onehot,
+    input wire c_valid_reg,
+    input wire [GROUP_W-1:0] c_group_reg,
+    input wire [`ADM_ENTRY_W-1:0] c_entry_reg,
+    input wire d_valid_reg,
+    input wire [GROUP_W-1:0] d_group_reg,
+    input wire [`ADM_ENTRY_W-1:0] d_entry_reg,
+    input wire r1_valid_reg,
+    input wire [GROUP_W-1:0] r1_group_reg,
+    input wire [$clog2(GROUPS*`ADM_ROWS)-1:0] r1_addr_reg,
+    input wire [$clog2(GROUPS*`ADM_ROWS)-1:0] c_addr,
+    input wire [`ADM_BANKS-1:0] latest_rd_en,
+    input wire [`ADM_BANKS-1:0] sent_wr_en,
+    input wire [CREDIT_W-1:0] reserved_reg,
+    input wire [$clog2(SKID_DEPTH):0] skid_count_reg,
+    input wire skid_put,
+    input wire m_axis_tvalid,
+    input wire m_axis_tready,
+    input wire [`ADM_QUOTE_W-1:0] m_axis_tdata,
+    input wire m_axis_tlast
+);
+
+  localparam ENTRIES = `ADM_ENTRIES;
+  localparam FLAGS = GROUPS * ENTRIES;
+  localparam CAPACITY = SKID_DEPTH + 1;
+  localparam VALUE_W = `ADM_PRICE_W + `ADM_QTY_W + `ADM_GEN_W + `ADM_LEGS_W;
+
+  // Shadow of the last beat per entry, from the port
+  wire [GROUP_W-1:0] beat_group = m_axis_tdata[64+:GROUP_W];
+  wire [`ADM_ENTRY_W-1:0] beat_entry = {
+    m_axis_tdata[`ADM_QUOTE_INSTR], m_axis_tdata[`ADM_QUOTE_SIDE]
+  };
+  wire beat_delete = m_axis_tdata[`ADM_QUOTE_DELETE];
+  wire [VALUE_W-1:0] beat_value = {
+    m_axis_tdata[`ADM_QUOTE_LEGS],
+    m_axis_tdata[`ADM_QUOTE_GEN],
+    m_axis_tdata[`ADM_QUOTE_QTY],
+    m_axis_tdata[`ADM_QUOTE_PRICE]
+  };
+  wire [`ADM_SEQ_W-1:0] beat_stamp = m_axis_tdata[`ADM_QUOTE_STAMP];
+  wire beat_take = m_axis_tvalid && m_axis_tready;
+
+  reg [FLAGS-1:0] shadow_present_reg;
+  reg [FLAGS-1:0] shadow_seen_reg;
+  reg [VALUE_W-1:0] shadow_value_reg[0:FLAGS-1];
+  reg [`ADM_SEQ_W-1:0] shadow_stamp_reg[0:FLAGS-1];
+
+  localparam INDEX_W = $clog2(FLAGS);
+  wire [INDEX_W-1:0] beat_index = beat_group * ENTRIES + {{(INDEX_W - `ADM_ENTRY_W) {1'b0}}, beat_entry};
+  // Group field bits above GROUP_W, zero when GROUPS is below 16
+  wire [3:0] beat_group_field = m_axis_tdata[`ADM_QUOTE_GROUP];
+  wire beat_repeat = beat_delete ? !shadow_present_reg[beat_index] :
+      (shadow_present_reg[beat_index] && (shadow_value_reg[beat_index] == beat_value));
+  // Serial arithmetic: only the sign of the difference counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ADM_SEQ_W-1:0] beat_step = beat_stamp - shadow_stamp_reg[beat_index];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire beat_behind = shadow_seen_reg[beat_index] && beat_step[`ADM_SEQ_W-1];
+  wire beat_malformed = (beat_entry >= ENTRIES) || (m_axis_tdata[63] != 1'b0) ||
+      (m_axis_tdata[95:76] != 20'd0) || (({4'd0, beat_group_field} >> GROUP_W) != 8'd0) ||
+      (beat_delete ? (beat_value != {VALUE_W{1'b0}}) :
+       ((m_axis_tdata[`ADM_QUOTE_QTY] == 0) || (m_axis_tdata[`ADM_QUOTE_GEN] == 0) ||
+        (m_axis_tdata[`ADM_QUOTE_LEGS] < 2)));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      shadow_present_reg <= {FLAGS{1'b0}};
+      shadow_seen_reg <= {FLAGS{1'b0}};
+    end else if (beat_take) begin
+      shadow_present_reg[beat_index] <= !beat_delete;
+      shadow_seen_reg[beat_index] <= 1'b1;
+      shadow_value_reg[beat_index] <= beat_value;
+      shadow_stamp_reg[beat_index] <= beat_stamp;
+    end
+  end
+
+  // Result rows placed where egress cannot meet them
+  wire pick_row_clash = (qual_valid && (qual_group == a_group_reg)) ||
+      (r1_valid_reg && (r1_group_reg == a_group_reg));
+
+  // Port
+  assert property (@(posedge clk) rst |-> !m_axis_tvalid)
+  else $error("conflate: m_axis valid in reset");
+
+  assert property (@(posedge clk) disable iff (rst)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ))
+  else $error("conflate: m_axis beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (rst) m_axis_tvalid |-> m_axis_tlast)
+  else $error("conflate: TLAST low");
+
+  assert property (@(posedge clk) disable iff (rst) beat_take |-> !beat_repeat)
+  else $error("conflate: group %0d entry %0d sent equal to its last value", beat_group, beat_entry);
+
+  assert property (@(posedge clk) disable iff (rst) beat_take |-> !beat_behind)
+  else $error("conflate: stamp went backwards on group %0d entry %0d", beat_group, beat_entry);
+
+  assert property (@(posedge clk) disable iff (rst) m_axis_tvalid |-> !beat_malformed)
+  else $error("conflate: malformed beat");
+
+  // Pick
+  assert property (@(posedge clk) disable iff (rst)
+      b_fire |-> dirty_reg[a_group_reg*ENTRIES+pick_entry])
+  else $error("conflate: clean entry picked");
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(entry_onehot))
+  else $error("conflate: more than one entry picked");
+
+  assert property (@(posedge clk) disable iff (rst) b_fire |-> !pick_row_clash)
+  else $error("conflate: pick of a group that is being written");
+
+  assert property (@(posedge clk) disable iff (rst)
+      b_fire |-> !(c_valid_reg && (c_group_reg == a_group_reg) && (c_entry_reg == pick_entry)) &&
+      !(d_valid_reg && (d_group_reg == a_group_reg) && (d_entry_reg == pick_entry)))
+  else $error("conflate: entry picked again while in flight");
+
+  // Table invariant
+  assert property (@(posedge clk) disable iff (rst)
+      (dirty_reg & ~latest_valid_reg & ~sent_valid_reg) == {FLAGS{1'b0}})
+  else $error("conflate: dirty entry absent on both sides");
+
+  // RAM ports
+  assert property (@(posedge clk) disable iff (rst) $onehot0(latest_rd_en) && $onehot0(sent_wr_en))
+  else $error("conflate: two banks accessed by one egress beat");
+
+  assert property (@(posedge clk) disable iff (rst)
+      !((latest_rd_en != 0) && r1_valid_reg && (c_addr == r1_addr_reg)))
+  else $error("conflate: egress read meets a result write on one address");
+
+  // Output queue
+  assert property (@(posedge clk) disable iff (rst) reserved_reg <= CAPACITY)
+  else $error("conflate: output places overbooked");
+
+  assert property (@(posedge clk) disable iff (rst) skid_put |-> (skid_count_reg < SKID_DEPTH))
+  else $error("conflate: skid queue overflow");
+
+  // Qual rows arrive as whole launches
+  assert property (@(posedge clk) disable iff (rst)
+      qual_valid && !qual_last |=> qual_valid && $stable(
+      qual_group
+  ) && (qual_row == $past(
+      qual_row
+  ) + 1'b1))
+  else $error("conflate: qual rows not consecutive");
+
+  assert property (@(posedge clk) disable iff (rst)
+      qual_valid && qual_first |-> (qual_row == {`ADM_ROW_W{1'b0}}))
+  else $error("conflate: qual first row not row 0");
+
+endmodule
+
+bind adm_conflate adm_conflate_checker #(
+    .GROUPS(GROUPS),
+    .GROUP_W(GROUP_W),
+    .SKID_DEPTH(SKID_DEPTH),
+    .CREDIT_W(CREDIT_W)
+) u_conflate_checker (
+    .clk(clk),
+    .rst(rst),
+    .qual_valid(qual_valid),
+    .qual_first(qual_first),
+    .qual_last(qual_last),
+    .qual_row(qual_row),
+    .qual_group(qual_group),
+    .dirty_reg(dirty_reg),
+    .latest_valid_reg(latest_valid_reg),
+    .sent_valid_reg(sent_valid_reg),
+    .b_fire(b_fire),
+    .a_group_reg(a_group_reg),
+    .pick_entry(pick_entry),
+    .entry_onehot(entry_onehot),
+    .c_valid_reg(c_valid_reg),
+    .c_group_reg(c_group_reg),
+    .c_entry_reg(c_entry_reg),
+    .d_valid_reg(d_valid_reg),
+    .d_group_reg(d_group_reg),
+    .d_entry_reg(d_entry_reg),
+    .r1_valid_reg(r1_valid_reg),
+    .r1_group_reg(r1_group_reg),
+    .r1_addr_reg(r1_addr_reg),
+    .c_addr(c_addr),
+    .latest_rd_en(latest_rd_en),
+    .sent_wr_en(sent_wr_en),
+    .reserved_reg(reserved_reg),
+    .skid_count_reg(skid_count_reg),
+    .skid_put(skid_put),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tlast(m_axis_tlast)
+);
