@@ -1,0 +1,1 @@
+# Adamite-IPE cocotb environment
