@@ -1,0 +1,174 @@
+# Adamite-IPE build, lint, test and sign-off
+
+include tools/tools.mk
+
+PYTHON ?= python3
+BUILD ?= build
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+GROUPS ?= 16
+TOP := adm_top
+
+RTL_F := rtl/adm.f
+CHECKERS_F := rtl/checkers/checkers.f
+MACRO_DEFINE := ADM_ASAP7_MACROS
+MACRO_MODEL := rtl/macros/fakeregfile_128x64.v
+LINT_WAIVERS := lint/waivers.vlt
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+
+UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
+	adm_qual adm_conflate adm_csr
+
+.PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
+	lint-checkers elab test test-verilator mutants synth tools-check clean
+
+ci: lint elab test
+
+# Every tool that ci and synth call, with its version
+tools-check:
+	@for tool in $(TOOLS_USED) verilator slang cocotb-config $(PYTHON); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+	@$(sim_version)
+	@$(synth_version)
+	@verilator --version
+	@slang --version
+	@$(PYTHON) -c "import cocotb, cocotbext.axi, cocotb_coverage; print('cocotb', cocotb.__version__)"
+
+# Lint of each shipped build, and of the bound checkers with the RTL
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS)
+SLANG_LINT := slang --top $(TOP) --quiet -Werror
+
+lint: lint-verilator lint-verilator-macros lint-slang lint-slang-macros lint-checkers
+
+lint-verilator:
+	$(VERILATOR_LINT) -f $(RTL_F)
+
+lint-verilator-macros:
+	$(VERILATOR_LINT) +define+$(MACRO_DEFINE) $(MACRO_MODEL) -f $(RTL_F)
+
+lint-slang:
+	$(SLANG_LINT) -f $(RTL_F)
+
+lint-slang-macros:
+	$(SLANG_LINT) +define+$(MACRO_DEFINE) $(MACRO_MODEL) -f $(RTL_F)
+
+lint-checkers:
+	$(SLANG_LINT) -f $(RTL_F) -f $(CHECKERS_F)
+
+# Design rules on the elaborated RTL, for both builds
+
+elab:
+	$(ELAB_LINT) $(call elab_top,$(TOP)) $(call elab_files,$(RTL_F))
+	$(ELAB_LINT) $(call elab_top,$(TOP)) $(call elab_define,$(MACRO_DEFINE)) \
+	  $(call elab_trusted,$(MACRO_MODEL)) $(call elab_files,$(RTL_F))
+
+# Tests
+#
+# A job is name|module|top|seed|simulator arguments|more sources. Top-level
+# tests run on adm_top at the product size unless GROUPS.<module> is set.
+# Unit benches name their own top, parameters and sources below. A module
+# without a seed here takes SEED_DEFAULT.
+
+SEED_DEFAULT := 1009
+SEED.test_pricing := 1103
+SEED.test_protocol := 1201
+SEED.test_random := 1307
+SEED.test_registers := 1409
+SEED.test_stress := 1511
+SEED.test_targets := 1601
+SEED.test_speculation := 1709
+SEED.test_store := 2111
+SEED.test_sched := 2203
+SEED.test_net := 2309
+SEED.test_conflate := 2417
+SEED.test_model := 0
+
+TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
+UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
+
+# Top-level tests that run once more from a random start state
+RANDOM_INIT_TESTS := $(filter test_registers,$(TOP_TESTS))
+RANDOM_INIT_SEED := 4099
+
+UNIT_TOP.store := adm_store
+UNIT_TOP.sched := adm_sched
+UNIT_TOP.net := adm_net_tb
+UNIT_TOP.conflate := adm_conflate
+UNIT_ARGS.store := $(call sim_param,GROUPS,4)
+UNIT_ARGS.sched := $(call sim_param,GROUPS,16)
+UNIT_ARGS.conflate := $(call sim_param,GROUPS,4)
+UNIT_FILES.net := dv/unit/net/adm_net_tb.v
+
+seed_of = $(or $(SEED.$(1)),$(SEED_DEFAULT))
+unit_of = $(notdir $(patsubst %/,%,$(dir $(1))))
+module_of = $(basename $(notdir $(1)))
+
+top_job = '$(1)|dv/tests/$(1).py|$(TOP)|$(call seed_of,$(1))|$(call sim_param,GROUPS,$(or $(GROUPS.$(1)),$(GROUPS))) $(ARGS.$(1))'
+random_init_job = '$(1)_random_init|dv/tests/$(1).py|$(TOP)|$(call seed_of,$(1))|$(call sim_param,GROUPS,$(GROUPS)) $(call sim_random_init,$(RANDOM_INIT_SEED),$(TOP))'
+unit_job = '$(call module_of,$(1))|$(1)|$(or $(UNIT_TOP.$(call unit_of,$(1))),adm_$(call unit_of,$(1)))|$(call seed_of,$(call module_of,$(1)))|$(UNIT_ARGS.$(call unit_of,$(1)))|$(UNIT_FILES.$(call unit_of,$(1)))'
+
+TEST_JOBS := $(foreach test,$(TOP_TESTS),$(call top_job,$(test))) \
+	$(foreach test,$(RANDOM_INIT_TESTS),$(call random_init_job,$(test))) \
+	$(foreach test,$(UNIT_TESTS),$(call unit_job,$(test))) \
+	$(if $(wildcard dv/model/test_model.py),'test_model|dv/model/test_model.py|pytest|0')
+
+RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F)
+
+test:
+	$(RUN_TESTS) $(SIM_RUNNER_ARGS) --build $(BUILD)/test $(TEST_JOBS)
+
+# The top-level tests on Verilator, built once and run per module, so that
+# line and branch coverage can be taken later (COVERAGE=1)
+
+VERILATOR_DIR := $(BUILD)/verilator
+VERILATOR_BIN := $(VERILATOR_DIR)/obj/Vtop
+COCOTB_LIB_DIR = $(shell cocotb-config --lib-dir)
+COCOTB_SHARE = $(shell cocotb-config --share)
+VERILATOR_COVERAGE := $(if $(COVERAGE),--coverage-line --coverage-toggle off)
+
+$(VERILATOR_BIN): $(shell cat $(RTL_F) $(CHECKERS_F) 2>/dev/null | grep -v "^+") $(wildcard rtl/*.vh)
+	mkdir -p $(VERILATOR_DIR)
+	verilator --cc --vpi --public-flat-rw --prefix Vtop -o Vtop --Mdir $(VERILATOR_DIR)/obj \
+	  --exe --build -j $(JOBS) --timing --assert --timescale 1ns/1ps \
+	  -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_COVERAGE) \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  --top-module $(TOP) -GGROUPS=$(GROUPS) -f $(RTL_F) -f $(CHECKERS_F)
+
+VERILATOR_TEST_JOBS := $(foreach test,$(TOP_TESTS),'$(test)|dv/tests/$(test).py|$(TOP)|$(call seed_of,$(test))')
+
+test-verilator: $(VERILATOR_BIN)
+	$(RUN_TESTS) --sim '$(abspath $(VERILATOR_BIN))' --error-re '^\[\d+\] %Error' --error-time-re '^\[(\d+)\] ' \
+	  --build $(VERILATOR_DIR)/run $(VERILATOR_TEST_JOBS)
+
+# Mutants: each row of the table on a copy of rtl/, against its named test
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F) \
+	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants --table $(MUTANT_TABLE) \
+	  $(TEST_JOBS)
+
+# Full-size synthesis at the ASAP7 slow corner with the register file macros
+
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
+	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+SYNTH_DIR := $(BUILD)/synth
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$(TOP),$(SYNTH_DIR),syn/adm.sdc,$(RTL_F),$(MACRO_DEFINE),$(UNITS),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  > $(SYNTH_DIR).log 2>&1 || { tail -20 $(SYNTH_DIR).log; exit 1; }
+	@cat $(SYNTH_DIR)/results.rpt
+	@echo "worst setup slack per unit (ps)"
+	@$(call synth_unit_slack,$(SYNTH_DIR)/endpoints.rpt)
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log

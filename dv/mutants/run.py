@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Runs each mutant of the table on its own copy of rtl/ against its test.
+
+A mutant is killed when its test fails on the mutated copy, by a check, a
+bound assertion or the testbench's cycle watchdog. A build error, a
+wall-clock timeout or a run that leaves no results is no kill. Each named test first runs on an unmutated
+copy, and a test that fails there kills nothing.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+import run_tests  # noqa: E402
+from mutants.draw import read_table, strip_comment  # noqa: E402
+
+REPO = run_tests.REPO
+
+
+def make_copy(folder):
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    shutil.copytree(os.path.join(REPO, "rtl"), os.path.join(folder, "rtl"))
+
+
+def apply(row, folder):
+    # The recorded line first, else the one line elsewhere that holds the text
+    path = os.path.join(folder, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if not (0 <= index < len(lines) and strip_comment(lines[index]).strip() == row["old"]):
+        places = [i for i, text in enumerate(lines) if strip_comment(text).strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        index = places[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def split_test(name):
+    module, _, test = name.partition(".")
+    return module, test or None
+
+
+def verdict(outcome):
+    if outcome.timed_out:
+        return "timeout"
+    if not outcome.built:
+        return "build-error"
+    if not outcome.reported:
+        return "no-results"
+    if any(not result.passed for result in outcome.results):
+        return "killed"
+    return "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    run_tests.add_sim_options(parser)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--table", default=os.path.join(REPO, "dv", "mutants", "mutants.tsv"))
+    parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("job", nargs="+", help="test jobs as for run_tests.py")
+    options = parser.parse_args()
+    options.build = os.path.abspath(options.build)
+
+    jobs = {job.name: job for job in map(run_tests.parse_job, options.job)}
+    rows = [row for row in read_table(options.table) if not options.only or row["id"] in options.only]
+    if not rows:
+        print(f"no mutants in {options.table}")
+        return 1
+    missing = sorted({split_test(row["test"])[0] for row in rows} - set(jobs))
+    if missing:
+        print(f"no test job for: {' '.join(missing)}")
+        return 1
+
+    def baseline(name):
+        module, test = split_test(name)
+        folder = os.path.join(options.build, "baseline", name)
+        make_copy(folder)
+        outcome = run_tests.run_job(jobs[module], options, root=folder, test_filter=test,
+                                    folder=os.path.join(folder, "run"))
+        return name, verdict(outcome)
+
+    def mutant(row):
+        folder = os.path.join(options.build, row["id"])
+        make_copy(folder)
+        if not apply(row, folder):
+            return row, "line-gone"
+        module, test = split_test(row["test"])
+        outcome = run_tests.run_job(jobs[module], options, root=folder, test_filter=test,
+                                    folder=os.path.join(folder, "run"))
+        return row, verdict(outcome)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        clean = dict(pool.map(baseline, sorted({row["test"] for row in rows})))
+        runnable = [row for row in rows if clean[row["test"]] == "survived"]
+        results = list(pool.map(mutant, runnable))
+    results += [(row, "test-fails-unmutated") for row in rows if clean[row["test"]] != "survived"]
+
+    counts = {}
+    report = os.path.join(options.build, "results.tsv")
+    with open(report, "w", newline="") as handle:
+        writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
+        writer.writerow(["id", "kind", "test", "verdict"])
+        for row, result in sorted(results, key=lambda pair: pair[0]["id"]):
+            counts[result] = counts.get(result, 0) + 1
+            writer.writerow([row["id"], row["kind"], row["test"], result])
+            print(f"{row['id']:6} {row['kind']:9} {row['test']:28} {result}")
+    print(", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
+    return 0 if counts.get("killed", 0) == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Waivers for the RTL lint, each with its reason
