@@ -212,7 +212,8 @@ A beat with TLAST high while a head is expected is malformed and dropped on
 its own. A head whose instrument is above 20 makes its packet malformed.
 A beat whose TDEST is ``GROUPS`` or above cannot be attributed to a group: a
 packet whose head has such a TDEST is dropped at its tail and counted in the
-``UNROUTED`` register, as is a lone TLAST-high beat with such a TDEST. Every
+``UNROUTED`` register, as is a lone TLAST-high beat with such a TDEST and a
+packet whose head has such a TDEST and is broken by the next head. Every
 other malformed packet is counted in the ``FRAMING`` register of the group of
 its head (of its only beat, for a lone tail).
 
@@ -493,8 +494,15 @@ Then:
   value, which is the model's implied at the group's last event with the
   configuration in force.
 
-A beat offered on m_axis is held until accepted. The engine never drops or
-reorders a beat after offering it.
+A quote counts as sent when egress picks it, which is a few cycles before it
+is offered on m_axis. Egress picks only while ``m_axis_tready`` is high or
+nothing waits for the port, so when the port stalls at most five picked
+quotes (the one offered and four behind it) wait, and nothing more is picked
+until ``m_axis_tready`` returns. A picked quote goes out unchanged even if a
+newer value for its entry arrives meanwhile. The newer value is then sent
+after it, or nothing is sent if the newer value equals the picked one. A
+beat offered on m_axis is held until accepted. The engine never drops or
+reorders a picked quote.
 
 Order of quotes
 ~~~~~~~~~~~~~~~
@@ -525,8 +533,9 @@ trace port. Grants are work-conserving and weighted by each group's weight
   where Σ*w* is the sum of the weights of all groups. A group is never
   granted in two consecutive slots, so a share above one half of the slots
   cannot be given.
-* A weight change takes effect from the group's next launch and changes the
-  order of grants from the start of the next round.
+* A weight change takes effect from the group's next launch. The calendar is
+  then rebuilt, which takes at most 3 × Σ*w* + 3 cycles, and the order of
+  grants changes at the first round boundary after the rebuild.
 
 Configuration and status registers
 ----------------------------------
@@ -645,7 +654,7 @@ Group *g* has a block of registers at 0x100 + 0x40 × *g*.
      - 0
      - Launches dropped at the commit gate, 16 bits, saturates
 
-RO registers refuse writes with SLVERR. RC registers are counters that a
+RO registers and unmapped addresses refuse writes with SLVERR. RC registers are counters that a
 write of any value clears. ``UNROUTED`` is 16 bits and saturates. A ``CFG``
 write with any field out of range is refused with SLVERR and changes nothing.
 Offsets 0x38 and 0x3C of a group block, group blocks at or above ``GROUPS``,
@@ -658,7 +667,9 @@ largest since it was last cleared.
 
 A configuration write takes effect at the group's next launch and never in
 the middle of one, and it always causes that launch, even when the value is
-unchanged.
+unchanged. A read returns the registers as they stood when it was accepted.
+The B response comes one cycle after a write is accepted and the R response
+two cycles after a read is accepted.
 
 Accesses that meet hardware activity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -99,14 +99,17 @@ Cycle numbers are relative to the grant cycle *G*, the cycle in which
      - Network cycle *c* (0 to 5) selects operands for row *c*
    * - *G* + 15 + *c*
      - ``outright_valid`` and ``spread_valid`` with row *c* results
-   * - *G* + 16 + *c*
-     - Qual (cross, masks, withdraw). The gate decision is taken with row 0.
+   * - *G* + 15 + *c*, *G* + 16 + *c*
+     - Qual (cross, masks, withdraw). The gate is decided when row 0
+       arrives, and its pass, re-pend and squash pulses come in *G* + 16.
    * - *G* + 17 + *c*
      - ``qual_valid`` with row *c* of a passed launch
-   * - *G* + 18, *G* + 19
-     - Conflate compares row 0 with the last value sent and writes it
-   * - from *G* + 24
-     - Egress may pick the group (after its last row is written)
+   * - *G* + 17, *G* + 18
+     - Conflate reads the last value sent for row 0, compares and writes it
+   * - *G* + 24
+     - Egress may pick the group, its last row being written
+   * - *G* + 27
+     - The first quote of the launch is offered on m_axis
 
 The next grant comes at *G* + 6 into the other image half, and the one after
 at *G* + 12 reloads this half from *G* + 13, one cycle after network cycle 5
@@ -114,9 +117,11 @@ read it. A group is loading from *G* to *S* and is not granted meanwhile, so
 it is never granted in two consecutive slots.
 
 Idle latency with speculation: head accepted in cycle 0, ``spec_open`` in
-cycle 1, grant in 2, descriptor in 9, row 0 results in 17, qual 18, gate 19,
-conflate 20 and 21, egress pick, read and output register 22 to 24. A row-5
-entry leaves 5 cycles later.
+cycle 1, grant in 2, descriptor in 9, row 0 results in 17 (the gate is
+decided then), row 0 leaves qual in 19, conflate reads and writes it in 19
+and 20, the last row is written in 25, egress picks from 26 and the first
+beat is offered in 29. Every entry of the launch has the same first-quote
+latency, because the group waits for its last row before egress serves it.
 
 Internal buses
 --------------
@@ -157,14 +162,18 @@ Ingress to store, scheduler, qual and csr
        snapshot flag, with instrument 20 or below and TDEST below
        ``GROUPS``, is accepted for a ``LIVE`` group, and held through the
        cycle of its resolution. ``spec_id`` increments by one for each new
-       speculation.
+       speculation. When the next qualifying head is accepted in the cycle
+       of a resolution, ``spec_open`` stays high into the next cycle with
+       the new ``spec_id``. A head that breaks a packet which held a
+       speculation does not open a new one, because its resolution and the
+       new opening would need the same cycle.
    * - ``resolve_valid``, ``resolve_id``, ``resolve_commit``,
        ``resolve_seq``
      - The speculation's outcome, one cycle after its tail (or the beat that
        broke its packet) is accepted. A commit has ``resolve_commit`` high,
        comes in the same cycle as its ``commit_valid`` and gives the
-       sequence. ``spec_open`` is still high in this cycle and low in the
-       next.
+       sequence. ``spec_open`` is still high in this cycle and, unless a new
+       speculation opens, low in the next.
    * - ``launch_lookup_group`` → ``launch_lookup_state``,
        ``launch_lookup_seq``
      - Lookup of a group's state and last-event sequence, for the snapshot
@@ -208,8 +217,14 @@ Store to networks
 
 ``image_price``, ``image_qty`` and ``image_valid`` present the most recently
 completed image half, indexed by entry number (entry *e* at bits
-*e* × width). ``image_valid`` is the book's valid bit at *S*. They change
-only in *G* + 7 of each launch. The networks treat quantity 0 as absent.
+*e* × width). ``image_valid`` is the book's valid bit at *S*, and the price
+and quantity of an entry whose bit is clear are zero. They change only in
+*G* + 7 of each launch. The networks treat quantity 0 as absent.
+
+Both networks share ``adm_net_launch`` (row counter, descriptor hold, overlay
+and expiration-count masking, valid and row pipeline) and ``adm_net_tree``
+(a compare-select tree whose leaf position is the path number, the leaves
+being in leg-key order).
 
 Networks to qual
 ~~~~~~~~~~~~~~~~
@@ -280,9 +295,17 @@ In every slot the launcher grants the first position from its pointer whose
 group is requesting and grantable, and moves the pointer past it. A position
 skipped because its group is loading is owed to that group, which is granted
 at its next requesting slot before the search from the pointer. A weight
-change rebuilds the calendar in a second buffer, a position per cycle, and
-the launcher switches buffers at the end of a round. The search is pipelined
-over the six cycles of the slot.
+change rebuilds the calendar in a second buffer, a position every three
+cycles, and the launcher switches buffers at the first end of a round after
+the rebuild. A change made during a rebuild waits for that rebuild's switch
+and then one more. The search is pipelined over the six cycles of the slot.
+Reset loads the calendar for equal weights directly, so no rebuild follows
+it, and a request in the first cycle after reset is granted one cycle later
+than usual.
+
+A launch carries the speculation only when the group had no pending event in
+the cycle of the grant decision and in *G*, and the same ``spec_id`` is still
+open at *S*.
 
 Conflate
 --------
