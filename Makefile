@@ -88,7 +88,7 @@ TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
 UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
 
 # Top-level tests that run once more from a random start state
-RANDOM_INIT_TESTS := $(filter test_registers,$(TOP_TESTS))
+RANDOM_INIT_TESTS := $(filter test_registers test_stress,$(TOP_TESTS))
 RANDOM_INIT_SEED := 4099
 
 UNIT_TOP.store := adm_store
@@ -169,6 +169,11 @@ synth:
 	@cat $(SYNTH_DIR)/results.rpt
 	@echo "worst setup slack per unit (ps)"
 	@$(call synth_unit_slack,$(SYNTH_DIR)/endpoints.rpt)
+
+# Formal proofs, coverage and layout live in their own includes
+-include formal/formal.mk
+-include dv/coverage/coverage.mk
+-include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log
