@@ -84,6 +84,10 @@ SEED.test_net := 2309
 SEED.test_conflate := 2417
 SEED.test_model := 0
 
+# Top-level modules that run at the formal size
+GROUPS.test_soak := 4
+GROUPS.test_counters := 4
+
 TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
 UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
 

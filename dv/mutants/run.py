@@ -29,6 +29,7 @@ def make_copy(folder):
 
 
 def apply(row, folder):
+    """Returns the line changed, or None when the text is gone or ambiguous."""
     # The recorded line first, else the one line elsewhere that holds the text
     path = os.path.join(folder, row["file"])
     with open(path) as handle:
@@ -37,13 +38,13 @@ def apply(row, folder):
     if not (0 <= index < len(lines) and strip_comment(lines[index]).strip() == row["old"]):
         places = [i for i, text in enumerate(lines) if strip_comment(text).strip() == row["old"]]
         if len(places) != 1:
-            return False
+            return None
         index = places[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return True
+    return index + 1
 
 
 def split_test(name):
@@ -94,28 +95,34 @@ def main():
     def mutant(row):
         folder = os.path.join(options.build, row["id"])
         make_copy(folder)
-        if not apply(row, folder):
-            return row, "line-gone"
+        line = apply(row, folder)
+        if line is None:
+            return row, "line-gone", "old text not found once"
+        note = "" if line == int(row["line"]) else f"moved to line {line}"
         module, test = split_test(row["test"])
         outcome = run_tests.run_job(jobs[module], options, root=folder, test_filter=test,
                                     folder=os.path.join(folder, "run"))
-        return row, verdict(outcome)
+        failed = [result for result in outcome.results if not result.passed]
+        if failed and not note:
+            note = f"{failed[0].name}: {failed[0].reason}"[:120]
+        return row, verdict(outcome), note
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         clean = dict(pool.map(baseline, sorted({row["test"] for row in rows})))
         runnable = [row for row in rows if clean[row["test"]] == "survived"]
         results = list(pool.map(mutant, runnable))
-    results += [(row, "test-fails-unmutated") for row in rows if clean[row["test"]] != "survived"]
+    results += [(row, "test-fails-unmutated", clean[row["test"]]) for row in rows
+                if clean[row["test"]] != "survived"]
 
     counts = {}
     report = os.path.join(options.build, "results.tsv")
     with open(report, "w", newline="") as handle:
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
-        writer.writerow(["id", "kind", "test", "verdict"])
-        for row, result in sorted(results, key=lambda pair: pair[0]["id"]):
+        writer.writerow(["id", "kind", "test", "verdict", "note"])
+        for row, result, note in sorted(results, key=lambda item: item[0]["id"]):
             counts[result] = counts.get(result, 0) + 1
-            writer.writerow([row["id"], row["kind"], row["test"], result])
-            print(f"{row['id']:6} {row['kind']:9} {row['test']:28} {result}")
+            writer.writerow([row["id"], row["kind"], row["test"], result, note])
+            print(f"{row['id']:6} {row['kind']:9} {row['test']:28} {result:12} {note}")
     print(", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
     return 0 if counts.get("killed", 0) == len(results) else 1
 
