@@ -1,0 +1,171 @@
+Design review
+=============
+
+The architecture was reviewed twice before the RTL was written, by readers
+who had not written it and who worked concrete cases through it. Each row
+below is a case that broke the plan, the fix now in the design, and the test,
+checker or run that shows the fix. Severity is high where quotes at the port
+would be wrong, lost or duplicated, or a target missed.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Egress holds entry *e* (sent value A, held value B) while m_axis is
+       stalled, and a result C, A or absent arrives. Marking *e* clean when B
+       leaves loses C, loses the revert to A, or resends an unchanged value.
+     - high
+     - The pick is the send. It clears the dirty bit and makes the picked
+       value the last value sent, which is bypassed into the result compare
+       until the last-sent RAM is written. A later differing result sets the
+       dirty bit again.
+     - ``test_conflate.test_held_beat_races``,
+       ``test_conflate.test_result_meets_pick``,
+       ``test_stress.test_long_stalls``, conflate checker (no clean pick, no
+       unchanged value resent)
+   * - A launch takes an overlay, a second launch of the group snapshots
+       before the tail without it, and passes after the first with an older
+       stamp.
+     - high
+     - The overlay rides only on a launch granted on the speculation alone,
+       and the group is not granted again while that launch's speculation is
+       open.
+     - ``test_speculation.test_delayed_tail_with_cfg_write``,
+       ``test_sched.test_speculation_alone_and_hold``, qual checker (passed
+       stamps never decrease), top checker (stamps never decrease per entry)
+   * - A late tail drops a launch that also carried committed work, and the
+       committed update misses the saturated latency target.
+     - high
+     - A launch with pending work never carries the speculation.
+     - ``test_sched.test_speculation_with_pending_work``,
+       ``test_targets.test_saturated_latency``
+   * - Cross suppression reads the image half after it was reloaded with
+       another group's book.
+     - high
+     - Each lane carries its target's opposite direct quote down the
+       pipeline.
+     - ``test_net.test_sweep`` (back-to-back launches of different books),
+       ``test_random``
+   * - A recovery snapshot broken by a gap is resumed by the next
+       snapshot-flagged update and the group goes live with half a book.
+     - high
+     - ``STALE`` takes only a snapshot start.
+     - ``test_protocol.test_gap_inside_snapshot``
+   * - A lost tail makes the next group's head the tail of a broken packet,
+       so that group shows a gap.
+     - high
+     - A TLAST-low beat where a tail is expected ends the open packet and
+       starts a new one.
+     - ``test_protocol.test_framing``, ``test_targets.test_isolation``
+   * - A one-update snapshot clears the book while a withdraw launch of the
+       group is loading, and the rows already loaded publish old entries
+       under the new stamp.
+     - high
+     - Image validity comes from the book's valid bits at the snapshot, and
+       a snapshot-flagged head never opens a speculation.
+     - ``test_speculation.test_snapshot_during_own_load``,
+       ``test_store.test_commit_at_every_load_cycle``, store checker (image
+       equals a shadow of the committed book)
+   * - Deficit counters that follow the requesting set are not round robin
+       under saturation, and one group waited 23 slots.
+     - high
+     - A calendar built from the configured weights, walked with skips.
+     - ``test_sched.test_round_robin_equal_weights``,
+       ``test_targets.test_saturated_latency``
+   * - The weighted-share bound of the counter scheduler was wrong (1.08
+       slots per prefix, and 70, 30 and 48 launches for three equal groups
+       with one flickering).
+     - high
+     - The calendar places slots by earliest deadline, which keeps every
+       prefix within one slot.
+     - ``test_sched.test_share_*``, ``test_targets.test_weighted_share``
+   * - Entry-order RAM layout puts two results of one network cycle in the
+       same bank.
+     - high
+     - One constant table places each network cycle's seven results in seven
+       banks of one row.
+     - store and conflate checkers (one access per RAM port per cycle),
+       ``test_random``
+   * - The area was under-counted and a whole-block layout is impossible.
+     - medium
+     - Layout runs unit by unit, and ``adm_net_outright`` is two identical
+       lane modules.
+     - ``make synth`` (cell count per unit in the README)
+   * - A delete after a gap carried the last commit's stamp, at which the
+       group was still live.
+     - medium
+     - A launch's stamp is the sequence of the group's last event, the gap
+       included.
+     - ``test_protocol.test_state_table`` (the scoreboard checks delete
+       stamps)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A group in ``SYNC`` expects 205, loses the rest of the snapshot, and
+       a complete snapshot starts at 230. The sequence check calls it a gap,
+       the group goes ``STALE`` and drops the rest of the snapshot. The same
+       happens in ``LIVE`` when 104 is lost and a snapshot starts at 105.
+     - high
+     - A new snapshot start is checked before the sequence in every state.
+     - ``test_protocol.test_snapshot_after_loss``
+   * - Group A's deletes take the egress turn in the cycle after group B's
+       first changed row is written, so B's two changed entries leave in the
+       other order and B's quote sequence depends on A.
+     - high
+     - A group is not served while its launch writes its rows, and a group's
+       entries go in ascending order from the one after its last sent entry.
+     - ``test_targets.test_isolation``,
+       ``test_conflate.test_order_and_rate``
+   * - With group 15 at weight 2 and the others at 1, group 15's two
+       positions are adjacent across the round boundary. The second is
+       skipped because the group is still loading, and its share halves.
+     - high
+     - A position skipped because its group is loading is owed and granted at
+       the group's next requesting slot, before the search from the pointer.
+     - ``test_sched.test_share_owed_position``,
+       ``test_targets.test_weighted_share``
+   * - With weights 8, 2 and fourteen 1s, earliest deadline alone puts seven
+       of the heavy group's slots in the first eight positions, and a window
+       starting at position 8 misses the share by 4.3 slots.
+     - high
+     - A group's *c*-th slot is released at *c* · Σ*w* / *w*, and the
+       earliest deadline is chosen among released slots.
+     - ``test_sched.test_share_release_times``,
+       ``test_targets.test_weighted_share``
+
+Found in verification
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With m_axis stalled, egress had picked up to five quotes ahead of the
+       port, so values superseded during the stall still went out, and
+       entries never sent went out once before their deletes.
+     - high
+     - Egress picks only while ``m_axis_tready`` is high or nothing waits,
+       and the specification states that a stall holds at most five picked
+       quotes.
+     - ``test_stress.test_long_stalls``,
+       ``test_targets.test_count_reduced_with_unsent``
