@@ -78,6 +78,7 @@ class _Beat:
     idle_before: int = 0
     done: Event = field(default_factory=Event)
     cycle: int = -1
+    at: int = -1
 
 
 @dataclass
@@ -85,6 +86,9 @@ class _RawAccess:
     write: tuple = None
     read: int = None
     wstrb: int = 0xF
+    at: int = -1
+    write_at: int = -1
+    read_at: int = -1
     aw_done: bool = False
     w_done: bool = False
     ar_done: bool = False
@@ -98,6 +102,10 @@ class _RawAccess:
 class AdmEnv:
     # Beats the driver may hold before send_update blocks the caller
     QUEUE_LIMIT = 4
+
+    # A grant in cycle G offers its first quote in G + 27, so the engine
+    # counts as busy until then even when m_axis is still idle.
+    LAUNCH_TO_QUOTE = 28
 
     def __init__(self, dut, groups=16, instance_id=5):
         self.dut = dut
@@ -142,6 +150,11 @@ class AdmEnv:
         self._last_offer = None
         self._last_activity = 0
         self._edge_event = Event()
+
+        # Launches the engine owes: group -> (event cycle, give-up cycle)
+        self._owed = {}
+        self._busy_until = 0
+        self._write_accepted = None
 
         self.axil = None
 
@@ -226,17 +239,23 @@ class AdmEnv:
         if access is not None:
             self._raw_active = None
             access.done.set()
+        self._owed.clear()
+        self._busy_until = 0
+        self._write_accepted = None
         for callback in self._reset_callbacks:
             callback()
 
     # Update stream
 
-    async def send_beats(self, beat_list, gaps=None):
-        """Queue raw beats (tdata, tlast, tdest) with optional idle cycles before each."""
+    async def send_beats(self, beat_list, gaps=None, at=None):
+        """Queue raw beats (tdata, tlast, tdest) with optional idle cycles before
+        each. With at, the first beat is not offered before that cycle."""
         queued = []
         for index, (tdata, tlast, tdest) in enumerate(beat_list):
             idle = gaps[index] if gaps else 0
             beat = _Beat(tdata, int(tlast), tdest, idle)
+            if index == 0 and at is not None:
+                beat.at = at
             self._beats.append(beat)
             queued.append(beat)
         await self._throttle()
@@ -257,14 +276,17 @@ class AdmEnv:
         tail_delay=0,
         head_delay=0,
         tail_dest=None,
+        at=None,
     ):
-        """Queue one update; returns once the driver has room for more."""
+        """Queue one update; returns once the driver has room for more. With
+        at, the head is not offered before that cycle."""
         head_word = beats.head(instr, side, price, qty, snapshot)
         tail_word = beats.tail(seq, start, end, error)
         dest = group if tail_dest is None else tail_dest
         return await self.send_beats(
             [(head_word, 0, group), (tail_word, 1, dest)],
             gaps=[head_delay, tail_delay],
+            at=at,
         )
 
     def push_update(self, group, instr, side, price, qty, seq, snapshot=False, start=False, end=False,
@@ -314,10 +336,17 @@ class AdmEnv:
         self._note_csr("read", addr, value, resp)
         return value, resp
 
-    async def csr_raw(self, write=None, read=None, wstrb=0xF):
+    async def csr_raw(self, write=None, read=None, wstrb=0xF, at=None, write_at=None, read_at=None):
         """Offer a write (addr, value) and a read addr in the next cycle out of
-        reset, both together. Returns (bresp, rdata, rresp, cycles)."""
-        access = _RawAccess(write=write, read=read, wstrb=wstrb)
+        reset, both together, or from cycle at when given. write_at and
+        read_at offer one of them from its own cycle. Returns (bresp, rdata,
+        rresp, cycles), with the cycle of every handshake in cycles."""
+        first = -1 if at is None else at
+        write_at = first if write_at is None else write_at
+        read_at = first if read_at is None else read_at
+        offered = [when for when, used in ((write_at, write), (read_at, read)) if used is not None]
+        access = _RawAccess(write=write, read=read, wstrb=wstrb, at=min(offered, default=first),
+                            write_at=write_at, read_at=read_at)
         if write is None:
             access.aw_done = access.w_done = True
         if read is None:
@@ -385,16 +414,50 @@ class AdmEnv:
             await self.edge()
 
     async def wait_quiet(self, cycles=100, limit=200000):
-        """Wait until m_axis has offered nothing for the given cycles and the
-        update driver is empty."""
+        """Wait until m_axis has offered nothing for the given cycles, the
+        update driver and the register port are idle, and every launch owed
+        to a commit, gap or configuration write has had time to quote."""
         start = self.cycle
         while True:
             await self.edge()
-            if self._beats or self._beat_offered is not None or self._raw_active:
+            if self._busy():
                 self._last_activity = self.cycle
             if self.cycle - self._last_activity >= cycles:
                 return
             assert self.cycle - start < limit, f"no quiet period within {limit} cycles"
+
+    def _busy(self):
+        if self._beats or self._beat_offered is not None or self._raw_active or self._raw:
+            return True
+        if self.axil is not None and not self.axil.idle():
+            return True
+        if self.cycle < self._busy_until:
+            return True
+        for group, (_, give_up) in list(self._owed.items()):
+            if self.cycle <= give_up:
+                return True
+            # The launch is promised, but the quote checks give the verdict
+            self.log.warning("group %d: no launch seen for an event in cycle %d",
+                             group, self._owed[group][0])
+            del self._owed[group]
+        return False
+
+    def _owe_launch(self, group, event_cycle):
+        """An event in this cycle must be followed by a launch of the group.
+        The give-up time covers a group of weight 1 among groups of weight 8
+        and one calendar rebuild."""
+        if group >= self.groups:
+            return
+        total = 8 * self.groups
+        give_up = event_cycle + 6 * (total + 2) + 3 * total + 3 + self.LAUNCH_TO_QUOTE
+        self._owed[group] = (event_cycle, give_up)
+
+    def _note_launch(self, cycle, group):
+        self._busy_until = max(self._busy_until, cycle + self.LAUNCH_TO_QUOTE)
+        owed = self._owed.get(group)
+        # The snapshot in G + 6 reflects every event before it
+        if owed is not None and cycle + 6 > owed[0]:
+            del self._owed[group]
 
     async def wait_for(self, predicate, limit=100000, what="condition"):
         start = self.cycle
@@ -445,7 +508,7 @@ class AdmEnv:
         sample["m_known"] = _known(dut.m_axis_tdata)
         sample["launch_valid"] = _int(dut.launch_trace_valid)
         sample["launch_group"] = _int(dut.launch_trace_group)
-        for name in ("awvalid", "awready", "wvalid", "wready", "bvalid", "bready",
+        for name in ("awvalid", "awready", "awaddr", "wvalid", "wready", "bvalid", "bready",
                      "bresp", "arvalid", "arready", "rvalid", "rready", "rdata", "rresp"):
             sample[name] = _int(getattr(dut, "s_axil_" + name))
 
@@ -464,7 +527,10 @@ class AdmEnv:
         elif not sample["s_ready"]:
             self._violation("s_axis_tready low outside reset")
 
+        register_port = ("awvalid", "wvalid", "arvalid", "bvalid", "rvalid")
         if sample["m_valid"] or sample["s_valid"] or self._raw_active:
+            self._last_activity = self.cycle
+        elif not sample["rst"] and any(sample[name] for name in register_port):
             self._last_activity = self.cycle
 
     def _violation(self, text):
@@ -510,9 +576,22 @@ class AdmEnv:
         if in_reset:
             self._last_offer = None
 
+        # Configuration writes owe a launch once their B response says OKAY
+        if not in_reset:
+            if sample["awvalid"] and sample["awready"] and sample["wvalid"] and sample["wready"]:
+                self._write_accepted = (cycle, sample["awaddr"])
+            if sample["bvalid"] and sample["bready"] and self._write_accepted is not None:
+                accepted, addr = self._write_accepted
+                self._write_accepted = None
+                offset = (addr & 0xFFC) - beats.GROUP_BASE
+                if sample["bresp"] == beats.RESP_OKAY and offset >= 0 and \
+                        offset % beats.GROUP_STRIDE in (beats.CFG, beats.BID_MASK, beats.ASK_MASK):
+                    self._owe_launch(offset // beats.GROUP_STRIDE, accepted + 1)
+
         # Launch trace
         if not in_reset and sample["launch_valid"]:
             record = (cycle, sample["launch_group"])
+            self._note_launch(*record)
             self.launches.append(record)
             for callback in self._launch_callbacks:
                 callback(*record)
@@ -617,6 +696,14 @@ class AdmEnv:
         for callback in self._packet_callbacks:
             callback(packet)
 
+        # Without a model every well-formed packet may be an event
+        if packet.outcome in ("commit", "gap"):
+            event = True
+        else:
+            event = packet.outcome is None and not (packet.malformed or packet.error or packet.lone)
+        if event and packet.tail_cycle >= 0:
+            self._owe_launch(packet.group, packet.tail_cycle + 1)
+
     def _drive(self):
         dut = self.dut
 
@@ -639,7 +726,9 @@ class AdmEnv:
             self._beat_offered = None
         elif self._beat_offered is None and self._beats:
             beat = self._beats[0]
-            if beat.idle_before > 0:
+            if beat.at > self.cycle + 1:
+                dut.s_axis_tvalid.value = 0
+            elif beat.idle_before > 0:
                 beat.idle_before -= 1
                 dut.s_axis_tvalid.value = 0
             else:
@@ -662,7 +751,7 @@ class AdmEnv:
         dut.m_axis_tready.value = ready
 
         # Cycle-exact register access
-        if self._raw_active is None and self._raw and not self._rst_drive:
+        if self._raw_active is None and self._raw and not self._rst_drive and self._raw[0].at <= self.cycle + 1:
             self._raw_active = self._raw.popleft()
         access = self._raw_active
         if access is not None and not self._rst_drive:
@@ -670,11 +759,12 @@ class AdmEnv:
                 dut.s_axil_awaddr.value = access.write[0]
                 dut.s_axil_wdata.value = access.write[1] & beats.MASK32
                 dut.s_axil_wstrb.value = access.wstrb
-            dut.s_axil_awvalid.value = int(not access.aw_done)
-            dut.s_axil_wvalid.value = int(not access.w_done)
+            write_now = access.write_at <= self.cycle + 1
+            dut.s_axil_awvalid.value = int(not access.aw_done and write_now)
+            dut.s_axil_wvalid.value = int(not access.w_done and write_now)
             if access.read is not None:
                 dut.s_axil_araddr.value = access.read
-            dut.s_axil_arvalid.value = int(not access.ar_done)
+            dut.s_axil_arvalid.value = int(not access.ar_done and access.read_at <= self.cycle + 1)
         elif access is not None:
             dut.s_axil_awvalid.value = 0
             dut.s_axil_wvalid.value = 0

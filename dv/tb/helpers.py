@@ -125,6 +125,24 @@ async def status_mismatches(env, model, groups):
     return problems
 
 
+async def timed_access(env, at, write=None, read=None, read_at=None, resp=beats.RESP_OKAY):
+    """One register access offered in cycle at (the read in read_at when
+    given). Checks that it is accepted in that cycle and answered one cycle
+    later (B) or two cycles later (R), and returns the read data."""
+    bresp, rdata, rresp, cycles = await env.csr_raw(write=write, read=read, write_at=at,
+                                                    read_at=at if read_at is None else read_at)
+    if write is not None:
+        assert cycles.get("aw") == at and cycles.get("w") == at, f"write offered in {at}, handshakes {cycles}"
+        assert cycles.get("b") == at + 1, f"write accepted in {at}, B in {cycles.get('b')}"
+        assert bresp == resp, f"write {write[0]:#05x}: resp {bresp}"
+    if read is not None:
+        offered = at if read_at is None else read_at
+        assert cycles.get("ar") == offered, f"read offered in {offered}, handshakes {cycles}"
+        assert cycles.get("r") == offered + 2, f"read accepted in {offered}, R in {cycles.get('r')}"
+        assert rresp == resp, f"read {read:#05x}: resp {rresp}"
+    return rdata
+
+
 async def check_status(env, model, groups, where=""):
     problems = await status_mismatches(env, model, groups)
     for text in problems:

@@ -3,7 +3,7 @@
 import cocotb
 
 from tb import beats
-from tb.helpers import INSTANCE_ID, Feed, check_status, finish, full_book, new_rng, setup
+from tb.helpers import INSTANCE_ID, Feed, check_status, finish, full_book, new_rng, setup, timed_access
 
 OKAY = beats.RESP_OKAY
 SLVERR = beats.RESP_SLVERR
@@ -136,7 +136,7 @@ async def test_counters_clear(dut):
     env, model, board = await setup(dut, seed=24)
     rng = new_rng(24)
     feed = Feed(env, first=40)
-    group = 4
+    group = 4 % env.groups
     await feed.snapshot(group, full_book(rng))
 
     # One or more of every drop cause
@@ -202,7 +202,7 @@ async def test_unmapped(dut):
 async def test_first_cycle_after_reset(dut):
     env, model, board = await setup(dut, seed=26)
     rng = new_rng(26)
-    group = 6
+    group = 6 % env.groups
     word = beats.cfg_word(4, 1, 3)
 
     # CFG write and an update offered together in the first cycle out of reset
@@ -252,4 +252,194 @@ async def test_simultaneous_read_write(dut):
     assert (bresp, rdata, rresp) == (OKAY, old, OKAY)
     assert await read_ok(env, mask) == 0x1234
     model.configure(group, count=2, genlim=0, weight=1, bid_mask=0x1234)
+    await finish(env, board, quiet=50)
+
+
+@cocotb.test()
+async def test_quiet_after_cfg_write(dut):
+    env, model, board = await setup(dut, seed=28)
+    rng = new_rng(28)
+    feed = Feed(env)
+    group = 9 % env.groups
+    await feed.snapshot(group, full_book(rng))
+    await env.drain()
+    await env.wait_quiet(100)
+    latest = {}
+    for quote in env.quotes_of(group):
+        latest[quote.entry] = quote
+    bids = [entry for entry, quote in latest.items() if not quote.delete and entry % 2 == beats.BID]
+    assert bids, "the snapshot produced no implied bid"
+    instr = bids[0] // 2
+
+    # A mask write must be followed by its launch and its delete before a
+    # short quiet period can end
+    mark_launch = len(env.launches)
+    mark_quote = len(env.quotes)
+    mask = 0x1FFFFF & ~(1 << instr)
+    addr = beats.group_reg(group, beats.BID_MASK)
+    assert await write_and_configure(env, model, board, group, addr, mask, bid_mask=mask) == OKAY
+    await env.wait_quiet(1)
+    launched = [cycle for cycle, g in env.launches[mark_launch:] if g == group]
+    assert launched, "quiet before the launch that the mask write causes"
+    deletes = [q for q in env.quotes[mark_quote:] if q.group == group and q.entry == bids[0]]
+    assert deletes and deletes[0].delete, f"quiet before the delete of entry {bids[0]}"
+
+    # An unchanged CFG value still causes a launch
+    mark_launch = len(env.launches)
+    cfg = beats.group_reg(group, beats.CFG)
+    assert await env.csr_write(cfg, await read_ok(env, cfg)) == OKAY
+    await env.wait_quiet(1)
+    assert any(g == group for _, g in env.launches[mark_launch:]), "no launch after an unchanged CFG write"
+    board.close_window(group)
+    await finish(env, board, quiet=50)
+
+
+@cocotb.test()
+async def test_read_as_accepted(dut):
+    env, model, board = await setup(dut, seed=29)
+    rng = new_rng(29)
+    group = 5 % env.groups
+    cfg = beats.group_reg(group, beats.CFG)
+    mask = beats.group_reg(group, beats.ASK_MASK)
+
+    # A read offered d cycles from a write of the same register sees the new
+    # value only when it is accepted after the write, even though R comes
+    # two cycles after acceptance
+    problems = []
+    old_cfg = await read_ok(env, cfg)
+    old_mask = await read_ok(env, mask)
+    for distance in range(-3, 4):
+        fields = beats.cfg_fields(old_cfg)
+        next_cfg = beats.cfg_word(rng.randint(2, 6), rng.randint(0, 2), fields["weight"] % 8 + 1)
+        for addr, new in ((cfg, next_cfg), (mask, old_mask ^ (1 << rng.randrange(21)))):
+            old = old_cfg if addr == cfg else old_mask
+            write_cycle = env.cycle + 12
+            rdata = await timed_access(env, write_cycle, write=(addr, new), read=addr,
+                                       read_at=write_cycle + distance)
+            expect = old if distance <= 0 else new
+            if rdata != expect:
+                problems.append(f"{addr:#05x}: read {distance:+d} cycles from the write returned {rdata:#x}, "
+                                f"expected {expect:#x} (old {old:#x}, new {new:#x})")
+            if addr == cfg:
+                old_cfg = new
+            else:
+                old_mask = new
+    fields = beats.cfg_fields(old_cfg)
+    model.configure(group, count=fields["count"], genlim=fields["genlim"], weight=fields["weight"],
+                    ask_mask=old_mask)
+    assert not problems, "; ".join(problems)
+    assert await read_ok(env, cfg) == old_cfg and await read_ok(env, mask) == old_mask
+    env.check()
+
+
+@cocotb.test()
+async def test_status_per_row(dut):
+    env, model, board = await setup(dut, seed=30)
+    group = 10 % env.groups
+    half = 0x80000000
+    counts = {name: 0 for name in beats.CAUSE_REGS.values()}
+    status = {"STATE": beats.STATE_STALE, "EXPECTED": 0, "LAST": 0}
+    problems = []
+
+    async def row(text, seq, state, counter=None, commit=False, beat_list=None, **flags):
+        env.log.info("row: %s, sequence %#x", text, seq)
+        if beat_list is not None:
+            await env.send_beats(beat_list)
+        else:
+            await env.send_update(group, seq % 6, seq & 1, 99000 + 10 * (seq % 6) + 3 * (seq & 1), 4, seq, **flags)
+        await env.drain()
+        await env.wait_quiet(30)
+        if commit:
+            status["EXPECTED"] = (seq + 1) & beats.MASK32
+            status["LAST"] = seq & beats.MASK32
+        status["STATE"] = state
+        if counter:
+            counts[counter] += 1
+        observed = {name: await env.group_reg(group, getattr(beats, name)) for name in status}
+        observed.update({name: await env.group_reg(group, beats.GROUP_REGS[name][0]) for name in counts})
+        wanted = dict(status, **counts)
+        wrong = [f"{name} {observed[name]:#x} (expected {wanted[name]:#x})"
+                 for name in wanted if observed[name] != wanted[name]]
+        if wrong:
+            problems.append(f"{text}: " + ", ".join(wrong))
+            env.log.error("%s: %s", text, ", ".join(wrong))
+        model_view = (model.state(group), model.expected(group), model.last(group))
+        assert model_view == (status["STATE"], status["EXPECTED"], status["LAST"]), (
+            f"{text}: the model has {model_view}, the table gives {status}"
+        )
+
+    STALE, SYNC, LIVE = beats.STATE_STALE, beats.STATE_SYNC, beats.STATE_LIVE
+
+    # STALE without history
+    await row("STALE, plain update", 100, STALE, "STALE")
+    await row("STALE, snapshot flag without start", 100, STALE, "STALE", snapshot=True, end=True)
+    await row("STALE, first snapshot start", 100, SYNC, commit=True, snapshot=True, start=True)
+
+    # SYNC
+    await row("SYNC, in sequence in the snapshot", 101, SYNC, commit=True, snapshot=True)
+    await row("SYNC, in sequence without the flag", 102, SYNC, commit=True)
+    await row("SYNC, old", 101, SYNC, "DUPLICATES", snapshot=True)
+    await row("SYNC, snapshot start at the last event", 102, SYNC, "DUPLICATES", snapshot=True, start=True)
+    await row("SYNC, error flag", 103, SYNC, "ERRORS", snapshot=True, error=True)
+    await row("SYNC, lone tail", 103, SYNC, "FRAMING", beat_list=[(beats.tail(103), 1, group)])
+    await row("SYNC, snapshot end", 103, LIVE, commit=True, snapshot=True, end=True)
+
+    # LIVE
+    await row("LIVE, in sequence", 104, LIVE, commit=True)
+    await row("LIVE, snapshot and end flags without start", 105, LIVE, commit=True, snapshot=True, end=True)
+    await row("LIVE, old", 100, LIVE, "DUPLICATES")
+    await row("LIVE, old by exactly 2^31", 106 + half, LIVE, "DUPLICATES")
+    await row("LIVE, snapshot start at the last event", 105, LIVE, "DUPLICATES", snapshot=True, start=True, end=True)
+    await row("LIVE, error flag", 106, LIVE, "ERRORS", error=True)
+    await row("LIVE, TDEST change", 106, LIVE, "FRAMING",
+              beat_list=[(beats.head(0, 0, 99000, 4), 0, group), (beats.tail(106), 1, (group + 1) % env.groups)])
+    await row("LIVE, new snapshot start", 110, SYNC, commit=True, snapshot=True, start=True)
+
+    # SYNC gap, then STALE with history
+    await row("SYNC, gap", 113, STALE, "GAPS", snapshot=True)
+    await row("STALE, snapshot start at the gap", 113, STALE, "DUPLICATES", snapshot=True, start=True)
+    await row("STALE, snapshot start before the gap", 112, STALE, "DUPLICATES", snapshot=True, start=True, end=True)
+    await row("STALE, expected sequence", 111, STALE, "STALE")
+    await row("STALE, snapshot start and end after the gap", 114, LIVE, commit=True, snapshot=True, start=True,
+              end=True)
+
+    # LIVE gap, rebuilt from SYNC
+    await row("LIVE, gap", 118, STALE, "GAPS")
+    await row("STALE, snapshot start after the gap", 119, SYNC, commit=True, snapshot=True, start=True)
+    await row("SYNC, newer snapshot start", 125, SYNC, commit=True, snapshot=True, start=True)
+    await row("SYNC, newer snapshot start and end", 126, LIVE, commit=True, snapshot=True, start=True, end=True)
+
+    assert not problems, f"{len(problems)} rows wrong, first: {problems[0]}"
+    await check_status(env, model, [group], "state table rows")
+    await finish(env, board)
+
+
+@cocotb.test()
+async def test_gap_at_window_edge(dut):
+    env, model, board = await setup(dut, seed=31)
+    group = 11 % env.groups
+    feed = Feed(env, first=0x72)
+    await feed.update(group, 0, beats.BID, 99000, 4, snapshot=True, start=True, end=True)
+    await env.drain()
+    await env.wait_quiet(30)
+
+    # Expecting 0x73, so 0x80000072 is a gap (d = 2^31 - 1) and the group's
+    # stamp moves by exactly 2^31
+    far = 0x80000072
+    await env.send_update(group, 1, beats.BID, 99000, 4, far)
+    await env.drain()
+    await env.wait_quiet(30)
+    assert env.packets[-1].outcome == "gap"
+    assert await env.group_reg(group, beats.STATE) == beats.STATE_STALE
+    assert await env.group_reg(group, beats.EXPECTED) == 0x73
+    assert await env.group_reg(group, beats.LAST) == 0x72
+    assert await env.group_reg(group, beats.GAPS) == 1
+
+    # The next snapshot after the gap rebuilds the group
+    await env.send_update(group, 1, beats.BID, 99000, 4, far + 1, snapshot=True, start=True, end=True)
+    await env.drain()
+    await env.wait_quiet(30)
+    assert await env.group_reg(group, beats.STATE) == beats.STATE_LIVE
+    assert await env.group_reg(group, beats.EXPECTED) == far + 2
+    await check_status(env, model, [group], "gap at the window edge")
     await finish(env, board, quiet=50)
