@@ -44,8 +44,10 @@ module adm_conflate #(
 
   localparam ENTRIES = `ADM_ENTRIES;
   localparam BANKS = `ADM_BANKS;
-  localparam DEPTH = GROUPS * `ADM_ROWS;
-  localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  // A group owns eight words, so the address is the group and row side by
+  // side. Rows 6 and 7 are never used, and the macros hold 128 words anyway.
+  localparam ADDR_W = GROUP_W + `ADM_ROW_W;
+  localparam DEPTH = 1 << ADDR_W;
   localparam FLAGS = GROUPS * ENTRIES;
 
   // Stored value is legs, generation, quantity and price, with the stamp above it in the latest RAM
@@ -63,27 +65,22 @@ module adm_conflate #(
   integer e;
   integer g;
 
-  function [ADDR_W-1:0] row_addr;
-    input [GROUP_W-1:0] group;
-    input [`ADM_ROW_W-1:0] row;
-    reg [GROUP_W+2:0] sum;
+  // Every bit at or above a set bit, by doubling steps so that no chain is built
+  function [127:0] fill_up;
+    input [127:0] bits;
+    integer step;
     begin
-      sum = {1'b0, group, 2'b00} + {2'b00, group, 1'b0} + {{GROUP_W{1'b0}}, row};
-      row_addr = sum[ADDR_W-1:0];
+      fill_up = bits;
+      for (step = 1; step < 128; step = step * 2) begin
+        fill_up = fill_up | (fill_up << step);
+      end
     end
   endfunction
 
-  // Lowest set bit, by a prefix OR so that no carry chain is built
-  function [63:0] lowest_one;
-    input [63:0] bits;
-    reg [63:0] below;
-    integer step;
+  function [127:0] lowest_one;
+    input [127:0] bits;
     begin
-      below = bits;
-      for (step = 1; step < 64; step = step * 2) begin
-        below = below | (below << step);
-      end
-      lowest_one = bits & ~(below << 1);
+      lowest_one = bits & ~(fill_up(bits) << 1);
     end
   endfunction
 
@@ -100,7 +97,6 @@ module adm_conflate #(
 
   // Result path, stage 1: read last sent
   reg r1_valid_reg;
-  reg r1_last_reg;
   reg [GROUP_W-1:0] r1_group_reg;
   reg [`ADM_ROW_W-1:0] r1_row_reg;
   reg [ADDR_W-1:0] r1_addr_reg;
@@ -111,7 +107,7 @@ module adm_conflate #(
   reg [BANKS-1:0] r1_hit_d_reg;
   reg [BANKS-1:0] r1_hit_e_reg;
 
-  wire [ADDR_W-1:0] qual_addr = row_addr(qual_group, qual_row);
+  wire [ADDR_W-1:0] qual_addr = {qual_group, qual_row};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -122,7 +118,6 @@ module adm_conflate #(
   end
 
   always @(posedge clk) begin
-    r1_last_reg    <= qual_last;
     r1_group_reg   <= qual_group;
     r1_row_reg     <= qual_row;
     r1_addr_reg    <= qual_addr;
@@ -147,8 +142,7 @@ module adm_conflate #(
   reg [`ADM_ENTRY_W-1:0] c_entry_reg;
   reg [`ADM_ROW_W-1:0] c_row_reg;
   reg [`ADM_BANK_W-1:0] c_bank_reg;
-  // The read address is formed in C, off the end of the pick
-  wire [ADDR_W-1:0] c_addr = row_addr(c_group_reg, c_row_reg);
+  wire [ADDR_W-1:0] c_addr = {c_group_reg, c_row_reg};
   reg d_valid_reg;
   reg [GROUP_W-1:0] d_group_reg;
   reg [`ADM_ENTRY_W-1:0] d_entry_reg;
@@ -223,20 +217,35 @@ module adm_conflate #(
   // dirty bits show, so a launch that changes only row 5 is not a cycle late.
   // The entry pick checks both result stages again and drops a pick that
   // finds the group busy or clean.
+  // Both compare-stage masks are decoded from qual one cycle early, and the
+  // pointer is one-hot, so that the pick starts from flops.
+  reg [GROUPS-1:0] compare_busy_reg;
+  reg [GROUPS-1:0] compare_closing_reg;
+  reg [GROUPS-1:0] rr_last_reg;
   reg [GROUPS-1:0] group_dirty;
   reg [GROUPS-1:0] group_eligible;
   reg [GROUPS-1:0] group_above;
-  reg [GROUPS-1:0] group_upper;
-  // Only the low GROUPS bits of the 64-bit lowest-one results are used
+  // Only the low bits of the 128-bit helpers are used
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [63:0] group_upper_first;
-  reg [63:0] group_any_first;
+  reg [127:0] group_fill;
+  reg [127:0] group_first;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [GROUPS-1:0] group_onehot;
   reg [GROUP_W-1:0] group_pick;
-  reg [GROUP_W-1:0] rr_last_reg;
   reg [CREDIT_W-1:0] reserved_reg;
   wire room = ({1'b0, reserved_reg} + {{CREDIT_W{1'b0}}, a_valid_reg}) < CAPACITY;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      compare_busy_reg <= {GROUPS{1'b0}};
+      compare_closing_reg <= {GROUPS{1'b0}};
+    end else begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        compare_busy_reg[g] <= qual_valid && !qual_last && (qual_group == g[GROUP_W-1:0]);
+        compare_closing_reg[g] <= qual_valid && qual_last && (qual_group == g[GROUP_W-1:0]);
+      end
+    end
+  end
 
   // Picks are made while m_axis is ready, or when egress holds nothing at
   // all. A stalled port therefore gets one beat, so valid never waits for
@@ -244,22 +253,19 @@ module adm_conflate #(
   wire egress_idle = (reserved_reg == {CREDIT_W{1'b0}}) && !a_valid_reg;
   wire a_fire = room && (m_axis_tready || egress_idle) && (group_eligible != {GROUPS{1'b0}});
 
+  // The eligible set is searched twice over, first above the pointer and then
+  // from group 0, so one lowest-one search covers the wrap
   always @* begin
     group_dirty = {GROUPS{1'b0}};
-    group_eligible = {GROUPS{1'b0}};
-    group_above = {GROUPS{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       group_dirty[g] = |dirty_reg[g*ENTRIES+:ENTRIES];
-      group_eligible[g] = (group_dirty[g] || (r1_valid_reg && r1_last_reg &&
-          (r1_group_reg == g[GROUP_W-1:0]))) &&
-          !(r1_valid_reg && !r1_last_reg && (r1_group_reg == g[GROUP_W-1:0]));
-      group_above[g] = (g[GROUP_W-1:0] > rr_last_reg);
     end
-    group_upper = group_eligible & group_above;
-    group_upper_first = lowest_one({{(64 - GROUPS) {1'b0}}, group_upper});
-    group_any_first = lowest_one({{(64 - GROUPS) {1'b0}}, group_eligible});
-    group_onehot = (group_upper != {GROUPS{1'b0}}) ? group_upper_first[GROUPS-1:0] :
-        group_any_first[GROUPS-1:0];
+    group_eligible = (group_dirty | compare_closing_reg) & ~compare_busy_reg;
+    group_fill = fill_up({{(128 - GROUPS) {1'b0}}, rr_last_reg});
+    group_above = group_fill[GROUPS-1:0] << 1;
+    group_first =
+        lowest_one({{(128 - 2 * GROUPS) {1'b0}}, group_eligible, group_eligible & group_above});
+    group_onehot = group_first[GROUPS-1:0] | group_first[2*GROUPS-1:GROUPS];
     group_pick = {GROUP_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (group_onehot[g]) begin
@@ -271,11 +277,11 @@ module adm_conflate #(
   always @(posedge clk) begin
     if (rst) begin
       a_valid_reg <= 1'b0;
-      rr_last_reg <= GROUPS[GROUP_W-1:0] - 1'b1;
+      rr_last_reg <= {1'b1, {(GROUPS - 1) {1'b0}}};
     end else begin
       a_valid_reg <= a_fire;
       if (a_fire) begin
-        rr_last_reg <= group_pick;
+        rr_last_reg <= group_onehot;
       end
     end
   end
@@ -288,29 +294,42 @@ module adm_conflate #(
   end
 
   // Egress entry pick (B)
+  // Every group's dirty entries above its last sent one are found before the
+  // group select, so the select is the only step between the flops and the
+  // search.
   reg [`ADM_ENTRY_W-1:0] last_entry_reg[0:GROUPS-1];
-  // The picked group selects its flags and pointer through its one-hot code
+  reg [FLAGS-1:0] dirty_upper;
   reg [ENTRIES-1:0] pick_dirty;
-  reg [`ADM_ENTRY_W-1:0] pick_last;
+  reg [ENTRIES-1:0] pick_upper;
+  reg [ENTRIES-1:0] pick_latest;
 
   always @* begin
-    pick_dirty = {ENTRIES{1'b0}};
-    pick_last  = {`ADM_ENTRY_W{1'b0}};
+    dirty_upper = {FLAGS{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        dirty_upper[g*ENTRIES+e] = dirty_reg[g*ENTRIES+e] &&
+            (e[`ADM_ENTRY_W-1:0] > last_entry_reg[g]);
+      end
+    end
+  end
+
+  always @* begin
+    pick_dirty  = {ENTRIES{1'b0}};
+    pick_upper  = {ENTRIES{1'b0}};
+    pick_latest = {ENTRIES{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (a_onehot_reg[g]) begin
-        pick_dirty = pick_dirty | dirty_reg[g*ENTRIES+:ENTRIES];
-        pick_last  = pick_last | last_entry_reg[g];
+        pick_dirty  = pick_dirty | dirty_reg[g*ENTRIES+:ENTRIES];
+        pick_upper  = pick_upper | dirty_upper[g*ENTRIES+:ENTRIES];
+        pick_latest = pick_latest | latest_valid_reg[g*ENTRIES+:ENTRIES];
       end
     end
   end
 
   wire pick_busy = (qual_valid && (qual_group == a_group_reg)) ||
       (r1_valid_reg && (r1_group_reg == a_group_reg));
-  reg [ENTRIES-1:0] entry_above;
-  reg [ENTRIES-1:0] entry_upper;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [63:0] entry_upper_first;
-  reg [63:0] entry_any_first;
+  reg [127:0] entry_first;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ENTRIES-1:0] entry_onehot;
   reg [`ADM_ENTRY_W-1:0] pick_entry;
@@ -319,15 +338,8 @@ module adm_conflate #(
   wire b_fire = a_valid_reg && !pick_busy && (pick_dirty != {ENTRIES{1'b0}});
 
   always @* begin
-    entry_above = {ENTRIES{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      entry_above[e] = (e[`ADM_ENTRY_W-1:0] > pick_last);
-    end
-    entry_upper = pick_dirty & entry_above;
-    entry_upper_first = lowest_one({{(64 - ENTRIES) {1'b0}}, entry_upper});
-    entry_any_first = lowest_one({{(64 - ENTRIES) {1'b0}}, pick_dirty});
-    entry_onehot = (entry_upper != {ENTRIES{1'b0}}) ? entry_upper_first[ENTRIES-1:0] :
-        entry_any_first[ENTRIES-1:0];
+    entry_first = lowest_one({{(128 - 2 * ENTRIES) {1'b0}}, pick_dirty, pick_upper});
+    entry_onehot = entry_first[ENTRIES-1:0] | entry_first[2*ENTRIES-1:ENTRIES];
     pick_entry = {`ADM_ENTRY_W{1'b0}};
     pick_row = {`ADM_ROW_W{1'b0}};
     pick_bank = {`ADM_BANK_W{1'b0}};
@@ -404,11 +416,12 @@ module adm_conflate #(
   end
 
   // Latest read (C) and beat out of the RAM (D, E)
-  // The presence flag is read in C, which is safe because no result for the
-  // picked group is written in the cycle after the pick.
-  wire [(1<<`ADM_ENTRY_W)-1:0] read_latest_valid = {
-    {((1 << `ADM_ENTRY_W) - ENTRIES) {1'b0}}, latest_valid_reg[c_group_reg*ENTRIES+:ENTRIES]
-  };
+  // The presence flag is taken with the pick. No result for the picked group
+  // is written in the pick cycle or the one after it, so it matches the word
+  // read in C.
+  reg  c_present_reg;
+  wire pick_present = |(entry_onehot & pick_latest);
+
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
@@ -429,7 +442,8 @@ module adm_conflate #(
     d_row_reg     <= c_row_reg;
     d_bank_reg    <= c_bank_reg;
     d_addr_reg    <= c_addr;
-    d_present_reg <= read_latest_valid[c_entry_reg];
+    c_present_reg <= pick_present;
+    d_present_reg <= c_present_reg;
     e_value_reg   <= read_value;
   end
 

@@ -41,6 +41,7 @@ module adm_net_outright_lane #(
   localparam PATHS = `ADM_OUTRIGHT_CANDS;
   localparam TREE_DEPTH = 5;
   localparam OPP_DELAY = TREE_DEPTH + 2;
+  localparam LOW_W = SUM_W / 2;
 
   // Expiration at position index among those other than target
   function [`ADM_EXP_W-1:0] other_expiration;
@@ -58,6 +59,24 @@ module adm_net_outright_lane #(
     input [`ADM_EXP_W-1:0] to;
     begin
       conv_entry = {adm_spread_instr(from, to), SIDE ^ (from < to)};
+    end
+  endfunction
+
+  // Carry-select add. The upper half is formed for both carries while the
+  // lower half ripples, because synthesis builds a full-width ripple adder
+  // that misses the clock at the slow corner.
+  function [SUM_W-1:0] add_select;
+    input [SUM_W-1:0] a;
+    input [SUM_W-1:0] b;
+    input carry;
+    reg [LOW_W:0] low;
+    reg [SUM_W-LOW_W-1:0] high_zero;
+    reg [SUM_W-LOW_W-1:0] high_one;
+    begin
+      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + {{LOW_W{1'b0}}, carry};
+      high_zero = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
+      high_one = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
+      add_select = {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
     end
   endfunction
 
@@ -125,8 +144,12 @@ module adm_net_outright_lane #(
   integer add_second;
   integer add_via;
   integer add_path;
-  reg [PART_W-1:0] leg_a;
-  reg [PART_W-1:0] leg_b;
+  reg [SUM_W-1:0] leg_a;
+  reg [SUM_W-1:0] leg_b;
+  // Only the low PART_W bits of the first add are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SUM_W-1:0] part_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [QTY_W-1:0] qty_a;
   reg [QTY_W-1:0] qty_b;
   integer sum_first;
@@ -218,17 +241,17 @@ module adm_net_outright_lane #(
   always @* begin
     for (add_first = 0; add_first < OTHERS; add_first = add_first + 1) begin
       leg_a = {
-        base_price_reg[add_first*PRICE_W+PRICE_W-1], base_price_reg[add_first*PRICE_W+:PRICE_W]
+        {2{base_price_reg[add_first*PRICE_W+PRICE_W-1]}}, base_price_reg[add_first*PRICE_W+:PRICE_W]
       };
       qty_a = base_qty_reg[add_first*QTY_W+:QTY_W];
 
       // Generation 1
       leg_b = {
-        link_term_reg[add_first*PRICE_W+PRICE_W-1], link_term_reg[add_first*PRICE_W+:PRICE_W]
+        {2{link_term_reg[add_first*PRICE_W+PRICE_W-1]}}, link_term_reg[add_first*PRICE_W+:PRICE_W]
       };
       qty_b = link_qty_reg[add_first*QTY_W+:QTY_W];
-      part_sum_next[add_first*PART_W+:PART_W] = leg_a + leg_b +
-          {{(PART_W - 1) {1'b0}}, link_neg_reg[add_first]};
+      part_full = add_select(leg_a, leg_b, link_neg_reg[add_first]);
+      part_sum_next[add_first*PART_W+:PART_W] = part_full[PART_W-1:0];
       part_qty_next[add_first*QTY_W+:QTY_W] = (qty_b < qty_a) ? qty_b : qty_a;
       part_valid_next[add_first] = base_valid_reg[add_first] && link_valid_reg[add_first] && gen1_ok_reg;
 
@@ -237,12 +260,12 @@ module adm_net_outright_lane #(
         add_via = (add_second < add_first) ? add_second : add_second + 1;
         add_path = OTHERS + add_first * (OTHERS - 1) + add_second;
         leg_b = {
-          hop_term_reg[(add_path-OTHERS)*PRICE_W+PRICE_W-1],
+          {2{hop_term_reg[(add_path-OTHERS)*PRICE_W+PRICE_W-1]}},
           hop_term_reg[(add_path-OTHERS)*PRICE_W+:PRICE_W]
         };
         qty_b = hop_qty_reg[(add_path-OTHERS)*QTY_W+:QTY_W];
-        part_sum_next[add_path*PART_W+:PART_W] = leg_a + leg_b +
-            {{(PART_W - 1) {1'b0}}, add_first < add_via};
+        part_full = add_select(leg_a, leg_b, add_first < add_via);
+        part_sum_next[add_path*PART_W+:PART_W] = part_full[PART_W-1:0];
         part_qty_next[add_path*QTY_W+:QTY_W] = (qty_b < qty_a) ? qty_b : qty_a;
         part_valid_next[add_path] = base_valid_reg[add_first] && hop_valid_reg[add_path-OTHERS] && gen2_ok_reg;
       end
@@ -276,9 +299,13 @@ module adm_net_outright_lane #(
         };
         sum_qty_a = part_qty_reg[sum_path*QTY_W+:QTY_W];
         sum_qty_b = close_qty_reg[sum_via*QTY_W+:QTY_W];
-        path_sum_next[sum_path*SUM_W+:SUM_W] = {
-          part_sum_reg[sum_path*PART_W+PART_W-1], part_sum_reg[sum_path*PART_W+:PART_W]
-        } + leg_c + {{(SUM_W - 1) {1'b0}}, close_neg_reg[sum_via]};
+        path_sum_next[sum_path*SUM_W+:SUM_W] = add_select(
+          {
+            part_sum_reg[sum_path*PART_W+PART_W-1], part_sum_reg[sum_path*PART_W+:PART_W]
+          },
+          leg_c,
+          close_neg_reg[sum_via]
+        );
         path_qty_next[sum_path*QTY_W+:QTY_W] = (sum_qty_b < sum_qty_a) ? sum_qty_b : sum_qty_a;
         path_valid_next[sum_path] = part_valid_reg[sum_path] && close_valid_reg[sum_via];
       end
