@@ -235,11 +235,14 @@ event. An event is a commit, or a gap that makes the group leave ``LIVE`` or
 ``SYNC``. After reset every group is ``STALE``, its book is empty, its
 sequences are 0 and it has *no history*. The first event gives it history.
 
-Sequences compare in 32-bit serial arithmetic. For a tail with sequence *s*
-and a group expecting *e*, let *d* = (*s* − *e*) mod 2^32. The tail is *in
-sequence* when *d* = 0, *old* when bit 31 of *d* is set, and a *gap*
-otherwise. A snapshot start is *new* when the group has no history, or when
-(*s* − *last event*) mod 2^32 is non-zero with bit 31 clear.
+Sequences compare in 32-bit serial arithmetic. A sequence *s* is *after*
+the group's last event *l* when (*s* − *l*) mod 2^32 is non-zero with bit 31
+clear. In ``LIVE`` and ``SYNC`` the expected sequence is *l* + 1, and a tail
+is *in sequence* when *s* equals it, a *gap* when *s* is after *l* but not in
+sequence, and *old* otherwise. A snapshot start is *new* when the group has
+no history or *s* is after *l*. Every event's sequence is therefore after the
+one before it, and stamps never decrease. For example, with *l* = 0x72 a tail
+of 0x80000071 is a gap and one of 0x80000072 is old.
 
 A committed update writes its entry to the group's book, sets the last commit
 and last event to *s* and the expected sequence to *s* + 1. A snapshot start
@@ -679,9 +682,11 @@ Accesses that meet hardware activity
 
    * - Case
      - Outcome
-   * - ``CFG`` or mask write in the cycle of the group's snapshot
-     - The launch uses the old value. The write causes another launch, which
-       uses the new value.
+   * - ``CFG`` or mask write near the group's snapshot
+     - A write reaches the shadow registers in the cycle after it is
+       accepted. A launch whose snapshot falls in that cycle or earlier uses
+       the old value, and the write causes another launch, which uses the new
+       value.
    * - Counter clear in the cycle of an increment or a new worst time
      - The clear applies first, so the counter reads 1 (``WORST`` reads the
        new time).

@@ -72,6 +72,31 @@ module adm_ingress #(
 
   integer g;
 
+  // Sign of a - b in serial arithmetic, from a tree of less-than and equal
+  // pairs, because a subtract of the port's sequence is built as a ripple
+  // chain and misses the clock
+  function seq_before;
+    input [`ADM_SEQ_W-1:0] a;
+    input [`ADM_SEQ_W-1:0] b;
+    reg [`ADM_SEQ_W-1:0] less;
+    reg [`ADM_SEQ_W-1:0] equal;
+    integer span;
+    integer low;
+    begin
+      less = ~a & b;
+      equal = ~(a ^ b);
+      less[`ADM_SEQ_W-1] = 1'b0;
+      equal[`ADM_SEQ_W-1] = 1'b1;
+      for (span = 1; span < `ADM_SEQ_W; span = span * 2) begin
+        for (low = 0; low + span < `ADM_SEQ_W; low = low + 2 * span) begin
+          less[low]  = less[low+span] | (equal[low+span] & less[low]);
+          equal[low] = equal[low+span] & equal[low];
+        end
+      end
+      seq_before = a[`ADM_SEQ_W-1] ^ b[`ADM_SEQ_W-1] ^ less[0];
+    end
+  endfunction
+
   // Per-group tables
   reg [`ADM_STATE_W-1:0] state_reg[0:GROUPS-1];
   reg [GROUPS-1:0] history_reg;
@@ -97,6 +122,8 @@ module adm_ingress #(
   reg head_history_reg;
   reg [`ADM_SEQ_W-1:0] head_expected_reg;
   reg [`ADM_SEQ_W-1:0] head_last_event_reg;
+  reg head_forward_reg;
+  reg head_forward_commit_reg;
 
   // Outcome of the last beat
   reg commit_valid_reg;
@@ -135,18 +162,17 @@ module adm_ingress #(
   wire beat_snapshot = s_axis_tdata[`ADM_HEAD_SNAPSHOT];
 
   // Group row for a head, with the event of this cycle forwarded because the
-  // table only takes it at the end of the cycle
+  // table only takes it at the end of the cycle. The two sequences of such an
+  // event are taken from the event registers in the tail cycle instead,
+  // which is safe because only a tail changes them.
   wire head_forward = event_valid_reg && (head_group_reg == beat_group);
   wire [`ADM_STATE_W-1:0] fetch_state;
   wire fetch_history;
-  wire [`ADM_SEQ_W-1:0] fetch_expected;
-  wire [`ADM_SEQ_W-1:0] fetch_last_event;
 
-  assign fetch_state = head_forward ? event_state_reg : state_reg[beat_group];
+  assign fetch_state   = head_forward ? event_state_reg : state_reg[beat_group];
   assign fetch_history = head_forward ? 1'b1 : history_reg[beat_group];
-  assign fetch_expected = (head_forward && commit_valid_reg) ? event_expected_reg
-                                                             : expected_reg[beat_group];
-  assign fetch_last_event = head_forward ? event_seq_reg : last_event_reg[beat_group];
+
+  wire [`ADM_SEQ_W-1:0] event_next_expected = event_seq_reg + 1'b1;
 
   wire spec_start = head_beat && !beat_snapshot && !beat_bad_instr && !beat_unrouted &&
                     (fetch_state == `ADM_STATE_LIVE) && !(break_beat && head_spec_reg);
@@ -158,15 +184,16 @@ module adm_ingress #(
   wire snapshot_end = head_snapshot_reg && s_axis_tdata[`ADM_TAIL_SNAP_END];
   wire framing_bad = (s_axis_tdest != head_dest_reg) || head_bad_instr_reg;
 
-  // Serial sequence compare, where only the sign of each difference is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`ADM_SEQ_W-1:0] expected_diff = tail_seq - head_expected_reg;
-  wire [`ADM_SEQ_W-1:0] event_diff = tail_seq - head_last_event_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire in_sequence = tail_seq == head_expected_reg;
-  wire old_sequence = expected_diff[`ADM_SEQ_W-1];
-  wire snapshot_new = !head_history_reg ||
-                      ((tail_seq != head_last_event_reg) && !event_diff[`ADM_SEQ_W-1]);
+  // Serial sequence compare
+  wire [`ADM_SEQ_W-1:0] group_expected = head_forward_commit_reg ? event_expected_reg
+                                                                 : head_expected_reg;
+  wire [`ADM_SEQ_W-1:0] group_last_event = head_forward_reg ? event_seq_reg : head_last_event_reg;
+  wire in_sequence = tail_seq == group_expected;
+  wire after_last_event = (tail_seq != group_last_event) && !seq_before(
+      tail_seq, group_last_event
+  );
+  wire old_sequence = !after_last_event;
+  wire snapshot_new = !head_history_reg || after_last_event;
 
   // Outcome of a tail
   reg tail_commit;
@@ -239,6 +266,8 @@ module adm_ingress #(
       head_history_reg <= 1'b0;
       head_expected_reg <= {`ADM_SEQ_W{1'b0}};
       head_last_event_reg <= {`ADM_SEQ_W{1'b0}};
+      head_forward_reg <= 1'b0;
+      head_forward_commit_reg <= 1'b0;
     end else if (head_beat) begin
       tail_expected_reg <= 1'b1;
       head_dest_reg <= s_axis_tdest;
@@ -253,8 +282,10 @@ module adm_ingress #(
       head_arrival_reg <= timestamp;
       head_state_reg <= fetch_state;
       head_history_reg <= fetch_history;
-      head_expected_reg <= fetch_expected;
-      head_last_event_reg <= fetch_last_event;
+      head_expected_reg <= expected_reg[beat_group];
+      head_last_event_reg <= last_event_reg[beat_group];
+      head_forward_reg <= head_forward;
+      head_forward_commit_reg <= head_forward && commit_valid_reg;
     end else if (tail_beat) begin
       tail_expected_reg <= 1'b0;
       head_spec_reg <= 1'b0;
@@ -280,10 +311,10 @@ module adm_ingress #(
       drop_valid_reg   <= (tail_beat && tail_drop) || break_beat || lone_beat;
 
       if (tail_beat) begin
-        event_seq_reg <= tail_seq;
+        event_seq_reg   <= tail_seq;
         event_state_reg <= tail_state;
-        event_expected_reg <= tail_seq + 1'b1;
       end
+      event_expected_reg <= event_next_expected;
 
       if (tail_beat) begin
         drop_group_reg <= head_group_reg;
@@ -314,7 +345,7 @@ module adm_ingress #(
       state_reg[head_group_reg] <= event_state_reg;
       last_event_reg[head_group_reg] <= event_seq_reg;
       if (commit_valid_reg) begin
-        expected_reg[head_group_reg] <= event_expected_reg;
+        expected_reg[head_group_reg] <= event_next_expected;
         last_commit_reg[head_group_reg] <= event_seq_reg;
       end
     end

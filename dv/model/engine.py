@@ -163,7 +163,9 @@ class EngineModel:
                 g.state = LIVE
             g.commit(entry, price, qty, seq)
             return 'commit'
-        if d >> 31:
+        # Old unless strictly after the last event, so every event stamp is
+        # strictly after the one before it
+        if not serial_after(seq, g.last_event):
             g.counters['duplicate'] += 1
             return 'duplicate'
 

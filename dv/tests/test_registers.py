@@ -423,9 +423,18 @@ async def test_gap_at_window_edge(dut):
     await env.drain()
     await env.wait_quiet(30)
 
-    # Expecting 0x73, so 0x80000072 is a gap (d = 2^31 - 1) and the group's
-    # stamp moves by exactly 2^31
-    far = 0x80000072
+    # The last event is 0x72. Exactly 2^31 after it is old, so the stamp
+    # never jumps by the ambiguous half window
+    edge = 0x80000072
+    await env.send_update(group, 1, beats.BID, 99000, 4, edge)
+    await env.drain()
+    await env.wait_quiet(30)
+    assert env.packets[-1].outcome == "duplicate"
+    assert await env.group_reg(group, beats.STATE) == beats.STATE_LIVE
+    assert await env.group_reg(group, beats.DUPLICATES) == 1
+
+    # One less is the farthest gap
+    far = edge - 1
     await env.send_update(group, 1, beats.BID, 99000, 4, far)
     await env.drain()
     await env.wait_quiet(30)
