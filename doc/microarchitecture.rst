@@ -66,7 +66,8 @@ cycle *r*.
 ``rtl/adm_entry_map.vh`` holds this table and the instrument legs. Both the
 direct book and the implied table use it, so one cycle's seven results always
 fall in seven different banks of one row, and a load reads one row per cycle.
-RAM address = group × 6 + row.
+The book's RAM address is group × 6 + row. The conflation RAMs use
+group × 8 + row, which saves an adder in front of the egress read.
 
 Launch timing
 -------------
@@ -269,8 +270,10 @@ Csr to the rest
 ~~~~~~~~~~~~~~~
 
 ``timestamp`` is a free-running 16-bit cycle counter. ``cfg_write_valid``
-and ``cfg_write_group`` pulse on every accepted ``CFG``, ``BID_MASK`` or
-``ASK_MASK`` write and set the group's pending bit. Csr counts grants from
+and ``cfg_write_group`` pulse in the cycle after every accepted ``CFG``,
+``BID_MASK`` or ``ASK_MASK`` write and set the group's pending bit. The
+shadow registers and the lookups change at the end of that cycle, so a write
+accepted in *S* − 1 is not in the launch whose snapshot is *S*. Csr counts grants from
 ``grant_valid``, drops from ``drop_*``, passes and worst service from
 ``pass_*`` and gate drops from ``squash_*``.
 
@@ -342,7 +345,7 @@ macros (one per 64 bits of width), otherwise a behavioural array.
      - 96 × 56
    * - Latest value
      - 7
-     - 96 × 92
+     - 128 × 92
    * - Last sent
      - 7
-     - 96 × 60
+     - 128 × 60

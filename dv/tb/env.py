@@ -153,6 +153,7 @@ class AdmEnv:
 
         # Launches the engine owes: group -> (event cycle, give-up cycle)
         self._owed = {}
+        self._last_grant = {}
         self._busy_until = 0
         self._write_accepted = None
 
@@ -240,6 +241,7 @@ class AdmEnv:
             self._raw_active = None
             access.done.set()
         self._owed.clear()
+        self._last_grant.clear()
         self._busy_until = 0
         self._write_accepted = None
         for callback in self._reset_callbacks:
@@ -448,12 +450,17 @@ class AdmEnv:
         and one calendar rebuild."""
         if group >= self.groups:
             return
+        # A grant already made whose snapshot comes after the event reflects it
+        granted = self._last_grant.get(group)
+        if granted is not None and granted <= event_cycle < granted + 6:
+            return
         total = 8 * self.groups
         give_up = event_cycle + 6 * (total + 2) + 3 * total + 3 + self.LAUNCH_TO_QUOTE
         self._owed[group] = (event_cycle, give_up)
 
     def _note_launch(self, cycle, group):
         self._busy_until = max(self._busy_until, cycle + self.LAUNCH_TO_QUOTE)
+        self._last_grant[group] = cycle
         owed = self._owed.get(group)
         # The snapshot in G + 6 reflects every event before it
         if owed is not None and cycle + 6 > owed[0]:
