@@ -38,8 +38,9 @@ module adm_qual_checker #(
   wire row_start = outright_valid && (outright_row == {`ADM_ROW_W{1'b0}});
 
   // Passed stamps per group
-  // Only LIVE launches set the reference. A group without history launches
-  // with stamp 0 while STALE, and its first snapshot may carry any sequence.
+  // A LIVE launch starts the reference, and from then on every passed launch
+  // moves it. A group without history launches with stamp 0 while STALE, and
+  // its first snapshot may carry any sequence.
   reg [GROUPS-1:0] stamp_seen_reg;
   reg [`ADM_SEQ_W-1:0] stamp_last_reg[0:GROUPS-1];
   // Serial arithmetic: only the sign of the difference counts
@@ -51,7 +52,7 @@ module adm_qual_checker #(
   always @(posedge clk) begin
     if (rst) begin
       stamp_seen_reg <= {GROUPS{1'b0}};
-    end else if (qual_valid && qual_first && launch_live_reg) begin
+    end else if (qual_valid && qual_first && (launch_live_reg || stamp_seen_reg[qual_group])) begin
       stamp_seen_reg[qual_group] <= 1'b1;
       stamp_last_reg[qual_group] <= qual_stamp;
     end
