@@ -87,6 +87,7 @@ SEED.test_model := 0
 # Top-level modules that run at the formal size
 GROUPS.test_soak := 4
 GROUPS.test_counters := 4
+GROUPS.test_coverage_unrouted := 4
 
 TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
 UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
@@ -180,4 +181,4 @@ synth:
 -include syn/pnr.mk
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log
+	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log $(BUILD)/coverage
