@@ -34,6 +34,12 @@ module adm_csr_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // Reset as the design's flops saw it at the last edge. The simulator tests
+  // disable iff with current values at the tick, where a one-cycle reset
+  // driven just after the edge has already fallen, so we disable on this copy.
+  logic rst_sampled;
+  always_ff @(posedge clk) rst_sampled <= rst;
+
   wire write_done = s_axil_awvalid && s_axil_awready;
   wire read_done = s_axil_arvalid && s_axil_arready;
 
@@ -50,14 +56,15 @@ module adm_csr_checker #(
 
   // Reset
   a_quiet_in_reset :
-  assert property (rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+  assert property (disable iff (1'b0)
+                   rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
                    !s_axil_bvalid && !s_axil_rvalid);
   a_no_response_after_reset :
-  assert property (rst |=> !s_axil_bvalid && !s_axil_rvalid && !cfg_write_valid);
+  assert property (disable iff (1'b0) rst |=> !s_axil_bvalid && !s_axil_rvalid && !cfg_write_valid);
   a_timestamp_reset :
-  assert property (rst |=> timestamp == '0);
+  assert property (disable iff (1'b0) rst |=> timestamp == '0);
 
-  default disable iff (rst);
+  default disable iff (rst_sampled);
 
   // Host side of the handshakes
   a_host_aw_held :

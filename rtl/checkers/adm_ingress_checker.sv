@@ -40,18 +40,25 @@ module adm_ingress_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // Reset as the design's flops saw it at the last edge. The simulator tests
+  // disable iff with current values at the tick, where a one-cycle reset
+  // driven just after the edge has already fallen, so we disable on this copy.
+  logic rst_sampled;
+  always_ff @(posedge clk) rst_sampled <= rst;
+
   // Reset
   a_ready_low_in_reset :
-  assert property (rst |-> !s_axis_tready);
+  assert property (disable iff (1'b0) rst |-> !s_axis_tready);
   a_ready_high_out_of_reset :
-  assert property (!rst |-> s_axis_tready);
+  assert property (disable iff (1'b0) !rst |-> s_axis_tready);
   a_quiet_after_reset :
-  assert property (rst |=> !commit_valid && !event_valid && !drop_valid && !spec_open &&
+  assert property (disable iff (1'b0)
+                   rst |=> !commit_valid && !event_valid && !drop_valid && !spec_open &&
                    !resolve_valid);
   a_no_packet_after_reset :
-  assert property (rst |=> !tail_expected_reg && !head_spec_reg);
+  assert property (disable iff (1'b0) rst |=> !tail_expected_reg && !head_spec_reg);
 
-  default disable iff (rst);
+  default disable iff (rst_sampled);
 
   // Commits, events and drops
   a_commit_spacing :
