@@ -34,6 +34,7 @@ module adm_net_spread_lane #(
   localparam PRICE_W = `ADM_PRICE_W;
   localparam QTY_W = `ADM_QTY_W;
   localparam PART_W = `ADM_PRICE_W + 1;
+  localparam LOW_W = PART_W / 2;
   localparam SUM_W = `ADM_SUM_W;
   localparam PATHS = `ADM_SPREAD_CANDS;
   localparam TREE_DEPTH = 3;
@@ -104,6 +105,23 @@ module adm_net_spread_lane #(
   reg [`ADM_ENTRY_W-1:0] first_entry;
   reg [`ADM_ENTRY_W-1:0] second_entry;
   reg second_neg;
+  // Carry-select add, as in the outright lane, because synthesis builds a
+  // full-width ripple adder that misses the clock at the slow corner
+  function [PART_W-1:0] add_select;
+    input [PART_W-1:0] a;
+    input [PART_W-1:0] b;
+    input carry;
+    reg [LOW_W:0] low;
+    reg [PART_W-LOW_W-1:0] high_zero;
+    reg [PART_W-LOW_W-1:0] high_one;
+    begin
+      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + {{LOW_W{1'b0}}, carry};
+      high_zero = a[PART_W-1:LOW_W] + b[PART_W-1:LOW_W];
+      high_one = a[PART_W-1:LOW_W] + b[PART_W-1:LOW_W] + 1'b1;
+      add_select = {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
+    end
+  endfunction
+
   integer add_path;
   reg [PART_W-1:0] leg_a;
   reg [PART_W-1:0] leg_b;
@@ -212,8 +230,7 @@ module adm_net_spread_lane #(
       };
       qty_a = first_qty_reg[add_path*QTY_W+:QTY_W];
       qty_b = second_qty_reg[add_path*QTY_W+:QTY_W];
-      part_sum_next[add_path*PART_W+:PART_W] = leg_a + leg_b +
-          {{(PART_W - 1) {1'b0}}, second_neg_reg[add_path]};
+      part_sum_next[add_path*PART_W+:PART_W] = add_select(leg_a, leg_b, second_neg_reg[add_path]);
       part_qty_next[add_path*QTY_W+:QTY_W] = (qty_b < qty_a) ? qty_b : qty_a;
       part_valid_next[add_path] = first_valid_reg[add_path] && second_valid_reg[add_path] &&
           ((add_path == 0) ? gen1_ok_reg : gen2_ok_reg);

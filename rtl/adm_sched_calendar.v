@@ -115,13 +115,19 @@ module adm_sched_calendar #(
     end
   end
 
-  // Earliest deadline within each quad, ties to the lower group
+  // Earliest deadline within each quad, ties to the lower group. The pair
+  // compares do not wait for the release test, so the quad pick is one
+  // compare deep instead of a chain of three.
   reg quad_valid[0:QUADS-1];
   reg [GROUP_W-1:0] quad_group[0:QUADS-1];
   reg [COUNT_W-1:0] quad_deadline[0:QUADS-1];
+  reg [3:0] quad_beats[0:3];
+  reg quad_member_ok;
   integer qi;
   integer qj;
+  integer qk;
   integer qg;
+  integer qh;
   always @(*) begin
     for (qi = 0; qi < QUADS; qi = qi + 1) begin
       quad_valid[qi] = 1'b0;
@@ -129,8 +135,28 @@ module adm_sched_calendar #(
       quad_deadline[qi] = {COUNT_W{1'b0}};
       for (qj = 0; qj < 4; qj = qj + 1) begin
         qg = 4 * qi + qj;
+        for (qk = 0; qk < 4; qk = qk + 1) begin
+          qh = 4 * qi + qk;
+          if (qg >= GROUPS || qh >= GROUPS || qk == qj) begin
+            quad_beats[qj][qk] = 1'b1;
+          end else if (qk > qj) begin
+            quad_beats[qj][qk] = deadline_reg[qg] <= deadline_reg[qh];
+          end else begin
+            quad_beats[qj][qk] = deadline_reg[qg] < deadline_reg[qh];
+          end
+        end
+      end
+      for (qj = 0; qj < 4; qj = qj + 1) begin
+        qg = 4 * qi + qj;
         if (qg < GROUPS) begin
-          if (eligible[qg] && (!quad_valid[qi] || deadline_reg[qg] < quad_deadline[qi])) begin
+          quad_member_ok = eligible[qg];
+          for (qk = 0; qk < 4; qk = qk + 1) begin
+            qh = 4 * qi + qk;
+            if (qh < GROUPS && qk != qj) begin
+              quad_member_ok = quad_member_ok && (!eligible[qh] || quad_beats[qj][qk]);
+            end
+          end
+          if (quad_member_ok) begin
             quad_valid[qi] = 1'b1;
             quad_group[qi] = qg[GROUP_W-1:0];
             quad_deadline[qi] = deadline_reg[qg];
@@ -140,20 +166,30 @@ module adm_sched_calendar #(
     end
   end
 
-  // Winner over the quads
+  // Winner over the quads, ties to the lower quad, again from parallel
+  // compares
   reg winner_valid;
   reg [GROUP_W-1:0] winner_group;
-  reg [COUNT_W-1:0] winner_deadline;
+  reg winner_member_ok;
   integer ri;
+  integer rj;
   always @(*) begin
     winner_valid = 1'b0;
     winner_group = {GROUP_W{1'b0}};
-    winner_deadline = {COUNT_W{1'b0}};
     for (ri = 0; ri < QUADS; ri = ri + 1) begin
-      if (quad_valid_reg[ri] && (!winner_valid || quad_deadline_reg[ri] < winner_deadline)) begin
+      winner_member_ok = quad_valid_reg[ri];
+      for (rj = 0; rj < QUADS; rj = rj + 1) begin
+        if (rj < ri) begin
+          winner_member_ok = winner_member_ok &&
+              (!quad_valid_reg[rj] || (quad_deadline_reg[ri] < quad_deadline_reg[rj]));
+        end else if (rj > ri) begin
+          winner_member_ok = winner_member_ok &&
+              (!quad_valid_reg[rj] || (quad_deadline_reg[ri] <= quad_deadline_reg[rj]));
+        end
+      end
+      if (winner_member_ok) begin
         winner_valid = 1'b1;
         winner_group = quad_group_reg[ri];
-        winner_deadline = quad_deadline_reg[ri];
       end
     end
   end
