@@ -34,6 +34,12 @@ module adm_sched_checker #(
   localparam SLOT_INDEX = `ADM_SLOT_CYCLES - 1;
   localparam COUNT_W = $clog2(LAUNCH_BOUND + 2);
 
+  // Reset as the design's flops saw it at the last edge. The simulator tests
+  // disable iff with current values at the tick, where a one-cycle reset
+  // driven just after the edge has already fallen, so we disable on this copy.
+  logic rst_sampled;
+  always_ff @(posedge clk) rst_sampled <= rst;
+
   // Grant history: entry k is the grant k + 1 cycles ago
   logic [HISTORY-1:0] grant_history;
   logic [GROUP_W-1:0] group_history  [HISTORY];
@@ -124,57 +130,107 @@ module adm_sched_checker #(
     end
   end
 
+  // Cycle bounds at equal weights, checked only while no speculation has
+  // opened since reset because the proofs assume none. The proofs give 20
+  // and 26 cycles at four groups, and we scale them by one slot per group.
+  localparam WAIT_CYCLES = 6 * (GROUPS - 1) + 2;
+  localparam SNAPSHOT_CYCLES = WAIT_CYCLES + `ADM_SLOT_CYCLES;
+  localparam CYCLES_W = $clog2(SNAPSHOT_CYCLES + 2);
+  logic quiet;
+  logic [GROUPS-1:0] owed;
+  logic [CYCLES_W-1:0] wait_cycles[GROUPS];
+  logic [CYCLES_W-1:0] owed_cycles[GROUPS];
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      quiet <= 1'b1;
+      owed  <= '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        wait_cycles[g] <= '0;
+        owed_cycles[g] <= '0;
+      end
+    end else begin
+      if (spec_open) begin
+        quiet <= 1'b0;
+      end
+      owed <= set_now | (owed & ~snapshot);
+      for (int g = 0; g < GROUPS; g++) begin
+        if (!owed[g] || snapshot[g]) begin
+          owed_cycles[g] <= '0;
+        end else if (owed_cycles[g] != '1) begin
+          owed_cycles[g] <= owed_cycles[g] + 1'b1;
+        end
+        if (!owed[g] || in_flight[g] || snapshot[g]) begin
+          wait_cycles[g] <= '0;
+        end else if (wait_cycles[g] != '1) begin
+          wait_cycles[g] <= wait_cycles[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_bound
+    assert property (@(posedge clk) disable iff (rst_sampled)
+        uniform && quiet && !spec_open && wait_cycles[g] >= CYCLES_W'(WAIT_CYCLES)
+        |-> load_valid && load_group == GROUP_W'(g))
+    else $error("sched: group %0d waited over %0d cycles for its grant", g, WAIT_CYCLES);
+
+    assert property (@(posedge clk) disable iff (rst_sampled)
+        uniform && quiet && !spec_open && owed_cycles[g] >= CYCLES_W'(SNAPSHOT_CYCLES) |-> snapshot[g])
+    else $error("sched: work for group %0d waited over %0d cycles for a snapshot", g,
+                SNAPSHOT_CYCLES);
+  end
+
   // One grant per slot
-  assert property (@(posedge clk) disable iff (rst) load_valid |=> !load_valid [* 5])
+  assert property (@(posedge clk) disable iff (rst_sampled) load_valid |=> !load_valid [* 5])
   else $error("sched: two grants within one slot");
 
   // A loading group is never granted
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       load_valid && grant_history[SLOT_INDEX] |-> load_group != group_history[SLOT_INDEX])
   else $error("sched: group granted while loading");
 
   // A held group is never granted
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       load_valid && hold_valid |-> load_group != hold_group)
   else $error("sched: group granted while its speculative launch is open");
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       load_valid && desc_valid && desc_spec |-> load_group != desc_group)
   else $error("sched: group granted in the cycle its speculative launch started");
 
   // Pending bits: set by work, kept until a later snapshot
   for (genvar g = 0; g < GROUPS; g++) begin : g_pending
-    assert property (@(posedge clk) disable iff (rst) set_now[g] |=> pending[g])
+    assert property (@(posedge clk) disable iff (rst_sampled) set_now[g] |=> pending[g])
     else $error("sched: work for group %0d did not set its pending bit", g);
 
-    assert property (@(posedge clk) disable iff (rst) pending[g] && !snapshot[g] |=> pending[g])
+    assert property (@(posedge clk) disable iff (rst_sampled) pending[g] && !snapshot[g] |=> pending[g])
     else $error("sched: pending bit of group %0d lost without a snapshot", g);
 
-    assert property (@(posedge clk) disable iff (rst) snapshot[g] && !set_now[g] |=> !pending[g])
+    assert property (@(posedge clk) disable iff (rst_sampled) snapshot[g] && !set_now[g] |=> !pending[g])
     else $error("sched: snapshot of group %0d left its pending bit set", g);
 
-    assert property (@(posedge clk) disable iff (rst) !pending[g] && !set_now[g] |=> !pending[g])
+    assert property (@(posedge clk) disable iff (rst_sampled) !pending[g] && !set_now[g] |=> !pending[g])
     else $error("sched: pending bit of group %0d set without work", g);
 
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst_sampled)
         uniform && waiting[g] |-> others[g] < COUNT_W'(LAUNCH_BOUND))
     else $error("sched: group %0d waited past %0d grants at equal weights", g, LAUNCH_BOUND);
   end
 
   // Descriptor seven cycles after its grant
-  assert property (@(posedge clk) disable iff (rst) desc_valid == grant_history[HISTORY-1])
+  assert property (@(posedge clk) disable iff (rst_sampled) desc_valid == grant_history[HISTORY-1])
   else $error("sched: descriptor not seven cycles after its grant");
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       desc_valid |-> desc_group == group_history[HISTORY-1])
   else $error("sched: descriptor group differs from its grant");
 
   // Speculation only on a grant without pending work, still open at the snapshot
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       desc_valid && desc_spec |-> !pending_history[HISTORY-1][desc_group])
   else $error("sched: speculative launch granted with work pending");
 
-  assert property (@(posedge clk) disable iff (rst) desc_valid && desc_spec |-> $past(
+  assert property (@(posedge clk) disable iff (rst_sampled) desc_valid && desc_spec |-> $past(
       spec_open
   ) && $past(
       spec_id
@@ -182,11 +238,11 @@ module adm_sched_checker #(
   else $error("sched: speculative launch whose speculation was closed at the snapshot");
 
   // Weights stay in range and every calendar position finds a released slot
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst_sampled)
       grant_history[SLOT_INDEX] |-> cfg_lookup_weight >= 4'd1 && cfg_lookup_weight <= 4'd8)
   else $error("sched: weight out of range at a snapshot");
 
-  assert property (@(posedge clk) disable iff (rst) build_place |-> build_found)
+  assert property (@(posedge clk) disable iff (rst_sampled) build_place |-> build_found)
   else $error("sched: calendar position without a released slot");
 
 endmodule
