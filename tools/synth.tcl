@@ -51,7 +51,7 @@ if {[llength $keep] > 0} {
 link_design $top
 read_sdc $sdc
 
-synthesize -effort medium
+synthesize -effort high
 
 # Reports at the clock of the constraints, never at a relaxed one
 report_design_area > $out_dir/area.rpt

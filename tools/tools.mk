@@ -36,6 +36,9 @@ SIM_RUNNER_ARGS = \
 
 sim_version = $(SIM) --version
 
+# A netlist runs without its specify blocks, from unknown values
+SIM_GATE_ARGS = -nospecify
+
 # Design rules on the RTL (latch, loop, undriven, multiply driven). The
 # macro model of the ASAP7 build is trusted and not judged.
 ELAB_LINT = $(SYNTH) lint --rules chip --no-latches
@@ -51,6 +54,10 @@ synth_version = $(SYNTH) --version
 SYNTH_SCRIPT = tools/synth.tcl
 synth_run = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
 
+# The tool's estimate of the clock after layout (wires, clock tree, port
+# buffers), from the synthesis log
+synth_layout_estimate = grep -o 'FLOW-040.*' $(1) || { echo "no layout estimate in $(1)" >&2; exit 1; }
+
 # Worst setup slack per kept unit from the endpoint report. An endpoint named
 # without a hierarchy separator sits in the top itself.
 synth_unit_slack = awk '/^Endpoint /{ \
@@ -59,6 +66,51 @@ synth_unit_slack = awk '/^Endpoint /{ \
 	if (!(unit in worst) || slack < worst[unit]) worst[unit] = slack } \
 	END { for (unit in worst) printf "%-28s %10.1f\n", unit, worst[unit] }' $(1) | sort
 
-# Layout and equivalence are run by later targets
+# Synthesis of one unit for layout, with the settings of synth.tcl. The hints
+# folder holds the inner stages and the registers that were moved or coded
+# anew, which the equivalence check needs for the state machines of
+# adm_ingress. Arguments: top, file list, defines, SDC, hints folder,
+# netlist, then the libraries with the macros last
+synth_unit = $(SYNTH) --top $(1) -f $(2) $(addprefix -D ,$(3)) --sdc $(4) \
+	--same-polarity --reset rst --effort medium --threads 4 \
+	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	--hints $(5) -o $(6) $(addprefix --lib ,$(7))
+
+# Layout runs the stock OpenROAD-flow-scripts with the router in place of
+# openroad, for every step and for the sign-off figures
+PNR_EXE = $(shell command -v $(PNR))
 pnr_version = $(PNR) -version
+
+# Equivalence of a routed netlist to the RTL. The reference is the RTL as
+# word-level cells with the macros as boxes. The checker refuses inputs in its
+# working folder and paths through links, so it runs in the real folder of
+# the job with the inputs one folder below.
+equiv_ref = $(SYNTH) ref --top $(1) -f $(2) $(addprefix -D ,$(3)) -o $(4) --findings $(4).findings \
+	$(addprefix --lib ,$(5))
+equiv_run = cd $(1) && $(EQUIV) --config $(2)
+
+# Job file: folder-relative inputs, the top of both designs and the
+# libraries. Registers may move, and an x of the RTL is left free.
+define equiv_job
+printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(2)'" \
+  "verilog_design2_top: '$(2)'" \
+  "liberty_files: [$(subst $(space),$(comma) ,$(strip $(foreach lib,$(3),'$(lib)')))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: 1800" \
+  "report_json: report.json" \
+  > $(1)
+endef
+empty :=
+space := $(empty) $(empty)
+comma := ,
 equiv_version = $(EQUIV) --version
+
+TOOLS_USED += $(PNR) $(EQUIV)
