@@ -1,11 +1,7 @@
-# OpenROAD-flow-scripts settings for the layout of one unit on ASAP7
-#
-# The engine is past the cell count of a whole-block layout, so each unit is
-# laid out alone from this one file and syn/adm.sdc:
-#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk UNIT=adm_sched
+# OpenROAD-flow-scripts settings for the layout of one unit (UNIT) on ASAP7
 
 ADM_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-UNIT ?= adm_sched
+UNIT ?= adm_qual
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
@@ -14,14 +10,29 @@ export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(addprefix $(ADM_HOME)/,$(filter-out +%,$(shell cat $(ADM_HOME)/rtl/adm.f)))
 export VERILOG_INCLUDE_DIRS = $(ADM_HOME)/rtl
 export VERILOG_DEFINES = -DADM_ASAP7_MACROS
-export VERILOG_TOP_PARAMS ?= $(UNIT_PARAMS)
 export SDC_FILE = $(ADM_HOME)/syn/adm.sdc
+
+# Netlist from synthesis in place of the flow's own
+ifneq ($(ADM_NETLIST),)
+export SYNTH_NETLIST_FILES = $(ADM_NETLIST)
+endif
 
 # Register file macros behind adm_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO.$(UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
+
+# The macro pins are short M4 stubs beside the M4 supply stripes and
+# obstructions of the macro. With a halo of 2 um the router left hundreds of
+# M4 spacing faults at the pin edges (adm_store about 400, adm_conflate about
+# 1,800), so these units get the platform's 10 um.
+MACRO_PLACE_HALO.adm_store = 10 10
+MACRO_PLACE_HALO.adm_conflate = 10 10
+
+# Rows stop this far from a macro, to leave the pin edge room for wires
+MACRO_ROWS_HALO_X.adm_store = 6
+export MACRO_ROWS_HALO_X = $(or $(MACRO_ROWS_HALO_X.$(UNIT)),2)
 
 # Slow and fast corners
 export CORNER = WC
@@ -29,7 +40,22 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 40
+# Floorplan per unit. The units with register file macros get a lower
+# utilization because the macros and their halos take much of the core.
+CORE_UTILIZATION.adm_store = 25
+CORE_UTILIZATION.adm_conflate = 20
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(UNIT)),45)
 export PLACE_DENSITY ?= 0.60
+
+# Timing repair at both corners, with some hold margin so that routing does
+# not undo the hold repair after the clock tree
 export TNS_END_PERCENT = 100
-export NUM_CORES ?= $(shell nproc)
+export HOLD_SLACK_MARGIN ?= 15
+export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL = $(ADM_HOME)/syn/cts_hold.tcl
+
+# Per-corner slack, unrouted nets and router violations after the final
+# extraction, for the pass criteria of make pnr
+export POST_FINAL_REPORT_TCL = $(ADM_HOME)/syn/signoff.tcl
+
+export NUM_CORES ?= 4

@@ -1,0 +1,109 @@
+# Layout unit by unit, equivalence of each routed netlist, and the
+# synthesized top in the simulator from an unknown start
+
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 4
+
+# adm_net_outright is two copies of one lane, so the lane stands for it
+PNR_UNITS ?= adm_qual adm_csr adm_ingress adm_sched adm_net_spread \
+	adm_net_outright_lane adm_store adm_conflate
+
+unit_dir = $(abspath $(PNR_DIR)/$(1))
+unit_netlist = $(call unit_dir,$(1))/synth/$(1).v
+unit_results = $(call unit_dir,$(1))/flow/results/asap7/$(1)/base
+unit_reports = $(call unit_dir,$(1))/flow/reports/asap7/$(1)/base
+unit_status = $(call unit_dir,$(1))/status
+
+.PHONY: pnr equiv gate-sim $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
+
+# Pass criteria of a layout: no unrouted net, no router violation, and no
+# negative setup or hold slack at either corner
+define pnr_judge
+awk 'BEGIN { bad = "" } \
+	$$1 == "slack" && $$4 == "none" { next } \
+	$$1 == "slack" { if ($$4 !~ /^-?[0-9.]+$$/) bad = bad " unparsed:" $$0; \
+	  else if ($$4 + 0 < 0) bad = bad " " $$3 "@" $$2 "=" $$4; checks++ } \
+	$$1 == "unrouted_nets" { routed = 1; if ($$2 != "0") bad = bad " unrouted=" $$2 } \
+	$$1 == "route_drc" { drc = 1; if ($$2 != "0") bad = bad " drc=" $$2 } \
+	END { if (!routed || !drc || checks < 4) bad = bad " incomplete report"; \
+	  print (bad == "" ? "pass" : "fail" bad) }' $(1)
+endef
+
+# Synthesis of the unit alone, then the stock flow with the router
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf $(call unit_dir,$*)
+	mkdir -p $(call unit_dir,$*)/synth
+	echo "synthesis failed" > $(call unit_status,$*)
+	$(call synth_unit,$*,$(RTL_F),$(MACRO_DEFINE),syn/adm.sdc,$(call unit_dir,$*)/synth/stages,$(call unit_netlist,$*),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  > $(call unit_dir,$*)/synth.log 2>&1
+	echo "layout failed" > $(call unit_status,$*)
+	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  UNIT=$* ADM_NETLIST=$(call unit_netlist,$*) WORK_HOME=$(call unit_dir,$*)/flow \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
+	  > $(call unit_dir,$*)/flow.log 2>&1 || { tail -20 $(call unit_dir,$*)/flow.log; exit 1; }
+	$(call pnr_judge,$(call unit_reports,$*)/6_signoff.rpt) > $(call unit_status,$*)
+	@echo "$*: `cat $(call unit_status,$*)`"; cat $(call unit_reports,$*)/6_signoff.rpt
+
+# Every unit is laid out and its routed netlist checked, and the target
+# fails if any unit did not pass both
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || echo "$$unit: layout did not finish"; \
+	  $(MAKE) --no-print-directory equiv-$$unit || echo "$$unit: equivalence not proved"; \
+	done
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  layout=`cat $(call unit_dir,$$unit)/status 2>/dev/null || echo "not run"`; \
+	  equiv=`cat $(call unit_dir,$$unit)/equiv_status 2>/dev/null || echo "not run"`; \
+	  printf '%-24s layout %-40s equivalence %s\n' $$unit "$$layout" "$$equiv"; \
+	  case "$$layout $$equiv" in "pass pass") ;; *) failed=1 ;; esac; \
+	done; exit $$failed
+
+# Equivalence of each routed netlist to the RTL, guided by the hints of
+# its own synthesis
+$(addprefix equiv-,$(PNR_UNITS)): equiv-%:
+	rm -rf $(call unit_dir,$*)/equiv
+	mkdir -p $(call unit_dir,$*)/equiv/in
+	echo "not run" > $(call unit_dir,$*)/equiv_status
+	test -f $(call unit_results,$*)/6_final.v
+	cp $(call unit_results,$*)/6_final.v $(call unit_dir,$*)/equiv/in/net.v
+	cp -r $(call unit_dir,$*)/synth/stages $(call unit_dir,$*)/equiv/in/stages
+	$(call equiv_ref,$*,$(RTL_F),$(MACRO_DEFINE),$(call unit_dir,$*)/equiv/in/ref.v,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  > $(call unit_dir,$*)/equiv/ref.log 2>&1
+	$(call equiv_job,$(call unit_dir,$*)/equiv/job.yaml,$*,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS))
+	$(call equiv_run,$(call unit_dir,$*)/equiv,job.yaml) > $(call unit_dir,$*)/equiv/equiv.log 2>&1; \
+	  code=$$?; echo "$*: equivalence exit $$code"; \
+	  if [ $$code -eq 0 ]; then echo pass; else echo "fail (exit $$code)"; fi > $(call unit_dir,$*)/equiv_status; \
+	  exit $$code
+
+equiv:
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-$$unit || failed=1; \
+	done; exit $$failed
+
+# The synthesized top from X, with the kit's cell models and no timing. The
+# bound checkers have nothing to bind to in a netlist, so they stay out.
+GATE_DIR := $(PNR_DIR)/gate
+GATE_NETLIST := $(SYNTH_DIR)/$(TOP).v
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+# The whole of test_pricing takes over an hour on the netlist, so one test
+# of it runs by default (GATE_TEST_FILTER= runs them all)
+GATE_TEST ?= test_pricing
+GATE_TEST_FILTER ?= test_path_rules
+
+$(GATE_NETLIST):
+	$(MAKE) synth
+
+gate-sim: $(GATE_NETLIST)
+	mkdir -p $(GATE_DIR)
+	printf '%s\n' $(abspath $(GATE_NETLIST)) $(abspath $(MACRO_MODEL)) $(ASAP7_CELL_MODELS) \
+	  > $(GATE_DIR)/netlist.f
+	$(PYTHON) dv/run_tests.py --jobs 1 --files $(abspath $(GATE_DIR)/netlist.f) \
+	  $(SIM_RUNNER_ARGS) --timeout 3000 --build $(GATE_DIR) \
+	  'gate_reset|dv/gate/test_gate_reset.py|$(TOP)|1|$(SIM_GATE_ARGS)'
+	$(if $(GATE_TEST_FILTER),COCOTB_TEST_FILTER='$(GATE_TEST_FILTER)') \
+	  $(PYTHON) dv/run_tests.py --jobs 1 --files $(abspath $(GATE_DIR)/netlist.f) \
+	  $(SIM_RUNNER_ARGS) --timeout 7200 --build $(GATE_DIR) \
+	  '$(GATE_TEST)|dv/tests/$(GATE_TEST).py|$(TOP)|$(call seed_of,$(GATE_TEST))|$(SIM_GATE_ARGS)'

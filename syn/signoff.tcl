@@ -1,0 +1,46 @@
+# Sign-off figures of a finished layout, one line each
+
+set report_path $::env(REPORTS_DIR)/6_signoff.rpt
+set report [open $report_path w]
+
+# Worst slack per corner on the extracted parasitics
+foreach corner $::env(CORNERS) {
+  foreach {check direction} {setup max hold min} {
+    set slack [worst_slack -$direction -corner $corner]
+    if { $slack > 1e29 } {
+      puts $report "slack $corner $check none"
+    } else {
+      puts $report [format "slack %s %s %.1f" $corner $check $slack]
+    }
+  }
+}
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+    if { $unrouted <= 10 } {
+      puts "unrouted net [$net getName]"
+    }
+  }
+}
+puts $report "unrouted_nets $unrouted"
+
+# Violations left by the detailed router
+set drc_path $::env(REPORTS_DIR)/5_route_drc.rpt
+if { [file exists $drc_path] } {
+  set drc [open $drc_path r]
+  set violations [regexp -all -line {^\s*violation type:} [read $drc]]
+  close $drc
+  puts $report "route_drc $violations"
+} else {
+  puts $report "route_drc missing"
+}
+
+close $report
+puts "sign-off figures in $report_path"
