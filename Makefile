@@ -21,11 +21,11 @@ UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 .PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
 	lint-checkers elab test test-verilator mutants synth tools-check clean
 
-ci: lint elab test
+ci: lint elab test coverage formal mutants
 
 # Every tool that ci and synth call, with its version
 tools-check:
-	@for tool in $(TOOLS_USED) verilator slang cocotb-config $(PYTHON); do \
+	@for tool in $(TOOLS_USED) verilator verilator_coverage slang sby yosys yosys-abc cocotb-config $(PYTHON); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
 	done
 	@$(sim_version)
@@ -172,7 +172,8 @@ synth:
 	$(call synth_run,$(TOP),$(SYNTH_DIR),syn/adm.sdc,$(RTL_F),$(MACRO_DEFINE),$(UNITS),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	  > $(SYNTH_DIR).log 2>&1 || { tail -20 $(SYNTH_DIR).log; exit 1; }
 	@cat $(SYNTH_DIR)/results.rpt
-	@echo "worst setup slack per unit (ps)"
+	@$(call synth_layout_estimate,$(SYNTH_DIR).log)
+	@echo "worst setup slack per unit before repair (ps)"
 	@$(call synth_unit_slack,$(SYNTH_DIR)/endpoints.rpt)
 
 # Formal proofs, coverage and layout live in their own includes
