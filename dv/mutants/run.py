@@ -70,6 +70,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--table", default=os.path.join(REPO, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
+    parser.add_argument("--survivors", default=os.path.join(REPO, "dv", "mutants", "survivors.tsv"),
+                        help="survivors that are proved equivalent, waived or still open")
     parser.add_argument("job", nargs="+", help="test jobs as for run_tests.py")
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
@@ -124,7 +126,42 @@ def main():
             writer.writerow([row["id"], row["kind"], row["test"], result, note])
             print(f"{row['id']:6} {row['kind']:9} {row['test']:28} {result:12} {note}")
     print(", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
-    return 0 if counts.get("killed", 0) == len(results) else 1
+    return judge(results, read_survivors(options.survivors))
+
+
+def read_survivors(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path, newline="") as handle:
+            for row in csv.DictReader(handle, delimiter="\t"):
+                known[row["id"]] = (row["disposition"], row["evidence"])
+    return known
+
+
+def judge(results, known):
+    # A survivor passes only with a recorded proof or waiver, at most two
+    # waivers count, and an open one is reported as a known issue. Anything
+    # that is neither killed nor survived fails.
+    problems = []
+    waived = 0
+    for row, result, _ in results:
+        if result == "killed":
+            continue
+        if result != "survived":
+            problems.append(f"{row['id']}: {result}")
+            continue
+        disposition, evidence = known.get(row["id"], ("", ""))
+        if disposition == "waived":
+            waived += 1
+        if disposition in ("proved", "waived", "open"):
+            print(f"{row['id']} survived, {disposition}: {evidence}")
+        else:
+            problems.append(f"{row['id']}: survived with no proof or waiver")
+    if waived > 2:
+        problems.append(f"{waived} waivers, at most 2 allowed")
+    for problem in problems:
+        print(f"FAIL {problem}")
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":

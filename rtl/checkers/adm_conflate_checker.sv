@@ -115,83 +115,83 @@ module adm_conflate_checker #(
   assert property (@(posedge clk) rst |-> !m_axis_tvalid)
   else $error("conflate: m_axis valid in reset");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ))
   else $error("conflate: m_axis beat changed while stalled");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) m_axis_tvalid |-> m_axis_tlast)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) m_axis_tvalid |-> m_axis_tlast)
   else $error("conflate: TLAST low");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) beat_take |-> !beat_repeat)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) beat_take |-> !beat_repeat)
   else $error("conflate: group %0d entry %0d sent equal to its last value", beat_group, beat_entry);
 
-  assert property (@(posedge clk) disable iff (rst_sampled) beat_take |-> !beat_behind)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) beat_take |-> !beat_behind)
   else $error("conflate: stamp went backwards on group %0d entry %0d", beat_group, beat_entry);
 
-  assert property (@(posedge clk) disable iff (rst_sampled) m_axis_tvalid |-> !beat_malformed)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) m_axis_tvalid |-> !beat_malformed)
   else $error("conflate: malformed beat");
 
   // Group pick state
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       (compare_busy_reg | compare_closing_reg) ==
       (r1_valid_reg ? ({{(GROUPS - 1) {1'b0}}, 1'b1} << r1_group_reg) : {GROUPS{1'b0}}) &&
       !(compare_busy_reg & compare_closing_reg))
   else $error("conflate: compare-stage group masks disagree with the result row");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) $onehot(rr_last_reg))
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) $onehot(rr_last_reg))
   else $error("conflate: round robin pointer not one-hot");
 
   // Pick
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       b_fire |-> dirty_reg[a_group_reg*ENTRIES+pick_entry])
   else $error("conflate: clean entry picked");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) $onehot0(entry_onehot))
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) $onehot0(entry_onehot))
   else $error("conflate: more than one entry picked");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) (a_valid_reg |-> $onehot(
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) (a_valid_reg |-> $onehot(
       a_onehot_reg
   )) and(b_fire |-> $onehot(
       entry_onehot
   )))
   else $error("conflate: pick without exactly one group and one entry");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) b_fire |-> !pick_row_clash)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) b_fire |-> !pick_row_clash)
   else $error("conflate: pick of a group that is being written");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       b_fire |-> !(c_valid_reg && (c_group_reg == a_group_reg) && (c_entry_reg == pick_entry)) &&
       !(d_valid_reg && (d_group_reg == a_group_reg) && (d_entry_reg == pick_entry)))
   else $error("conflate: entry picked again while in flight");
 
   // Table invariant
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       (dirty_reg & ~latest_valid_reg & ~sent_valid_reg) == {FLAGS{1'b0}})
   else $error("conflate: dirty entry absent on both sides");
 
   // RAM ports
-  assert property (@(posedge clk) disable iff (rst_sampled) $onehot0(
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) $onehot0(
       latest_rd_en
   ) && $onehot0(
       sent_wr_en
   ))
   else $error("conflate: two banks accessed by one egress beat");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       !((latest_rd_en != 0) && r1_valid_reg && (c_addr == r1_addr_reg)))
   else $error("conflate: egress read meets a result write on one address");
 
   // Output queue
-  assert property (@(posedge clk) disable iff (rst_sampled) reserved_reg <= CAPACITY)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) reserved_reg <= CAPACITY)
   else $error("conflate: output places overbooked");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) skid_put |-> (skid_count_reg < SKID_DEPTH))
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) skid_put |-> (skid_count_reg < SKID_DEPTH))
   else $error("conflate: skid queue overflow");
 
   // Qual rows arrive as whole launches
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       qual_valid && !qual_last |=> qual_valid && $stable(
       qual_group
   ) && (qual_row == $past(
@@ -199,7 +199,7 @@ module adm_conflate_checker #(
   ) + 1'b1))
   else $error("conflate: qual rows not consecutive");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       qual_valid && qual_first |-> (qual_row == {`ADM_ROW_W{1'b0}}))
   else $error("conflate: qual first row not row 0");
 

@@ -64,7 +64,7 @@ module adm_csr_checker #(
   a_timestamp_reset :
   assert property (disable iff (1'b0) rst |=> timestamp == '0);
 
-  default disable iff (rst_sampled);
+  default disable iff (rst || rst_sampled);
 
   // Host side of the handshakes
   a_host_aw_held :

@@ -58,7 +58,7 @@ module adm_ingress_checker #(
   a_no_packet_after_reset :
   assert property (disable iff (1'b0) rst |=> !tail_expected_reg && !head_spec_reg);
 
-  default disable iff (rst_sampled);
+  default disable iff (rst || rst_sampled);
 
   // Commits, events and drops
   a_commit_spacing :

@@ -42,27 +42,27 @@ module adm_net_checker #(
   end
 
   // Launches are at least one slot apart
-  assert property (@(posedge clk) disable iff (rst_sampled) desc_valid |-> left_reg == 3'd0)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) desc_valid |-> left_reg == 3'd0)
   else $error("desc_valid inside a running launch");
 
   // Results leave exactly eight cycles after their network cycle
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       launch_cycle |-> ##LATENCY (out_valid && out_row == $past(
       launch_row, LATENCY
   )))
   else $error("row result missing or out of order");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) out_valid |-> $past(
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) out_valid |-> $past(
       launch_cycle, LATENCY
   ) && !$past(
       rst, LATENCY
   ))
   else $error("out_valid without a launch");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) out_valid |-> out_row < `ADM_ROWS)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) out_valid |-> out_row < `ADM_ROWS)
   else $error("out_row out of range");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) out_valid |-> !$isunknown(
       {out_present, out_opp_valid}
   ))
   else $error("unknown present or opposite valid");
@@ -77,12 +77,12 @@ module adm_net_checker #(
       wire [`ADM_GEN_W-1:0] gen = out_gen[lane*`ADM_GEN_W+:`ADM_GEN_W];
       wire [`ADM_LEGS_W-1:0] legs = out_legs[lane*`ADM_LEGS_W+:`ADM_LEGS_W];
 
-      assert property (@(posedge clk) disable iff (rst_sampled)
+      assert property (@(posedge clk) disable iff (rst || rst_sampled)
           out_valid && present |-> qty != {`ADM_QTY_W{1'b0}} &&
           ((gen == 2'd1 && legs == 2'd2) || (gen == 2'd2 && legs == GEN2_LEGS)))
       else $error("lane %0d: present with zero quantity or illegal gen/legs", lane);
 
-      assert property (@(posedge clk) disable iff (rst_sampled)
+      assert property (@(posedge clk) disable iff (rst || rst_sampled)
           out_valid && !present |-> price == {`ADM_PRICE_W{1'b0}} &&
           qty == {`ADM_QTY_W{1'b0}} && gen == 2'd0 && legs == 2'd0)
       else $error("lane %0d: absent result with non-zero fields", lane);

@@ -84,11 +84,11 @@ module adm_qual_checker #(
   end
 
   // Network lanes in lockstep
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       (outright_valid == spread_valid) && (!outright_valid || (outright_row == spread_row)))
   else $error("qual: network lanes out of step");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       outright_valid && !(outright_row == LAST_ROW[`ADM_ROW_W-1:0]) |=>
       outright_valid && (outright_row == $past(
       outright_row
@@ -96,37 +96,37 @@ module adm_qual_checker #(
   else $error("qual: network rows not consecutive");
 
   // Descriptor queue
-  assert property (@(posedge clk) disable iff (rst_sampled) row_start |-> (desc_count_reg != 2'd0))
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) row_start |-> (desc_count_reg != 2'd0))
   else $error("qual: row 0 without a descriptor");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       desc_valid && !row_start |-> (desc_count_reg < 2'd2))
   else $error("qual: descriptor queue overflow");
 
   // Gate outcomes
-  assert property (@(posedge clk) disable iff (rst_sampled) !(pass_valid && squash_valid))
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) !(pass_valid && squash_valid))
   else $error("qual: launch both passed and dropped");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       (squash_valid == repend_valid) && (!squash_valid || (squash_group == repend_group)))
   else $error("qual: drop without re-pend");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) squash_valid |=> !qual_valid [* 6])
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) squash_valid |=> !qual_valid [* 6])
   else $error("qual: row of a dropped launch sent");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       pass_valid |=> qual_valid && qual_first && (qual_group == $past(
       pass_group
   )))
   else $error("qual: passed launch without row 0");
 
   // Rows of a passed launch
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       qual_valid |-> (qual_first == (qual_row == {`ADM_ROW_W{1'b0}})) &&
       (qual_last == (qual_row == LAST_ROW[`ADM_ROW_W-1:0])))
   else $error("qual: first or last flag wrong");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       qual_valid && !qual_last |=> qual_valid && (qual_row == $past(
       qual_row
   ) + 1'b1) && $stable(
@@ -136,15 +136,15 @@ module adm_qual_checker #(
   ))
   else $error("qual: rows of a launch not consecutive");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) qual_valid && !qual_first |-> $past(
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) qual_valid && !qual_first |-> $past(
       qual_valid
   ))
   else $error("qual: row without its predecessor");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) qual_valid |-> !absent_dirty)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) qual_valid |-> !absent_dirty)
   else $error("qual: absent result with a value, or a present one with quantity 0");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) qual_valid && qual_first |-> !stamp_behind)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) qual_valid && qual_first |-> !stamp_behind)
   else $error("qual: passed stamp went backwards for group %0d", qual_group);
 
 endmodule

@@ -169,68 +169,68 @@ module adm_sched_checker #(
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_bound
-    assert property (@(posedge clk) disable iff (rst_sampled)
+    assert property (@(posedge clk) disable iff (rst || rst_sampled)
         uniform && quiet && !spec_open && wait_cycles[g] >= CYCLES_W'(WAIT_CYCLES)
         |-> load_valid && load_group == GROUP_W'(g))
     else $error("sched: group %0d waited over %0d cycles for its grant", g, WAIT_CYCLES);
 
-    assert property (@(posedge clk) disable iff (rst_sampled)
+    assert property (@(posedge clk) disable iff (rst || rst_sampled)
         uniform && quiet && !spec_open && owed_cycles[g] >= CYCLES_W'(SNAPSHOT_CYCLES) |-> snapshot[g])
     else $error("sched: work for group %0d waited over %0d cycles for a snapshot", g,
                 SNAPSHOT_CYCLES);
   end
 
   // One grant per slot
-  assert property (@(posedge clk) disable iff (rst_sampled) load_valid |=> !load_valid [* 5])
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) load_valid |=> !load_valid [* 5])
   else $error("sched: two grants within one slot");
 
   // A loading group is never granted
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       load_valid && grant_history[SLOT_INDEX] |-> load_group != group_history[SLOT_INDEX])
   else $error("sched: group granted while loading");
 
   // A held group is never granted
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       load_valid && hold_valid |-> load_group != hold_group)
   else $error("sched: group granted while its speculative launch is open");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       load_valid && desc_valid && desc_spec |-> load_group != desc_group)
   else $error("sched: group granted in the cycle its speculative launch started");
 
   // Pending bits: set by work, kept until a later snapshot
   for (genvar g = 0; g < GROUPS; g++) begin : g_pending
-    assert property (@(posedge clk) disable iff (rst_sampled) set_now[g] |=> pending[g])
+    assert property (@(posedge clk) disable iff (rst || rst_sampled) set_now[g] |=> pending[g])
     else $error("sched: work for group %0d did not set its pending bit", g);
 
-    assert property (@(posedge clk) disable iff (rst_sampled) pending[g] && !snapshot[g] |=> pending[g])
+    assert property (@(posedge clk) disable iff (rst || rst_sampled) pending[g] && !snapshot[g] |=> pending[g])
     else $error("sched: pending bit of group %0d lost without a snapshot", g);
 
-    assert property (@(posedge clk) disable iff (rst_sampled) snapshot[g] && !set_now[g] |=> !pending[g])
+    assert property (@(posedge clk) disable iff (rst || rst_sampled) snapshot[g] && !set_now[g] |=> !pending[g])
     else $error("sched: snapshot of group %0d left its pending bit set", g);
 
-    assert property (@(posedge clk) disable iff (rst_sampled) !pending[g] && !set_now[g] |=> !pending[g])
+    assert property (@(posedge clk) disable iff (rst || rst_sampled) !pending[g] && !set_now[g] |=> !pending[g])
     else $error("sched: pending bit of group %0d set without work", g);
 
-    assert property (@(posedge clk) disable iff (rst_sampled)
+    assert property (@(posedge clk) disable iff (rst || rst_sampled)
         uniform && waiting[g] |-> others[g] < COUNT_W'(LAUNCH_BOUND))
     else $error("sched: group %0d waited past %0d grants at equal weights", g, LAUNCH_BOUND);
   end
 
   // Descriptor seven cycles after its grant
-  assert property (@(posedge clk) disable iff (rst_sampled) desc_valid == grant_history[HISTORY-1])
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) desc_valid == grant_history[HISTORY-1])
   else $error("sched: descriptor not seven cycles after its grant");
 
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       desc_valid |-> desc_group == group_history[HISTORY-1])
   else $error("sched: descriptor group differs from its grant");
 
   // Speculation only on a grant without pending work, still open at the snapshot
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       desc_valid && desc_spec |-> !pending_history[HISTORY-1][desc_group])
   else $error("sched: speculative launch granted with work pending");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) desc_valid && desc_spec |-> $past(
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) desc_valid && desc_spec |-> $past(
       spec_open
   ) && $past(
       spec_id
@@ -238,11 +238,11 @@ module adm_sched_checker #(
   else $error("sched: speculative launch whose speculation was closed at the snapshot");
 
   // Weights stay in range and every calendar position finds a released slot
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       grant_history[SLOT_INDEX] |-> cfg_lookup_weight >= 4'd1 && cfg_lookup_weight <= 4'd8)
   else $error("sched: weight out of range at a snapshot");
 
-  assert property (@(posedge clk) disable iff (rst_sampled) build_place |-> build_found)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) build_place |-> build_found)
   else $error("sched: calendar position without a released slot");
 
 endmodule

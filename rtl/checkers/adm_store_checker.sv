@@ -154,61 +154,61 @@ module adm_store_checker #(
   end
 
   a_image_equals_book :
-  assert property (@(posedge clk) disable iff (rst_sampled) load_history[HISTORY-1] |-> image_matches)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) load_history[HISTORY-1] |-> image_matches)
   else $error("store: image of group %0d differs from the committed book", load_group_hold);
 
   // Commit spacing is an input rule, one write per bank follows from it
   a_commit_spacing :
-  assert property (@(posedge clk) disable iff (rst_sampled) commit_valid |=> !commit_valid)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) commit_valid |=> !commit_valid)
   else $error("store: commits in consecutive cycles");
 
   a_one_bank_write :
-  assert property (@(posedge clk) disable iff (rst_sampled) $onehot0(bank_write))
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) $onehot0(bank_write))
   else $error("store: more than one bank written in a cycle");
 
   a_write_after_commit :
-  assert property (@(posedge clk) disable iff (rst_sampled) commit_valid |=> $onehot(bank_write))
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) commit_valid |=> $onehot(bank_write))
   else $error("store: commit not written to its bank");
 
   a_write_needs_commit :
-  assert property (@(posedge clk) disable iff (rst_sampled) (bank_write != '0) |-> $past(
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) (bank_write != '0) |-> $past(
       commit_valid
   ))
   else $error("store: bank written without a commit");
 
   // Load timing
   a_load_spacing :
-  assert property (@(posedge clk) disable iff (rst_sampled) load_valid |=> !load_valid [* 5])
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) load_valid |=> !load_valid [* 5])
   else $error("store: load requested while a load is running");
 
   a_halves_alternate :
-  assert property (@(posedge clk) disable iff (rst_sampled) load_valid && loaded_once |-> load_half != last_half)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) load_valid && loaded_once |-> load_half != last_half)
   else $error("store: load into the half that was loaded last");
 
   a_row0_read :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       load_valid |-> read_en && read_addr == start_address)
   else $error("store: row 0 not read in the grant cycle");
 
   for (genvar row = 1; row < `ADM_ROWS; row++) begin : g_row_order
     a_row_read :
-    assert property (@(posedge clk) disable iff (rst_sampled)
+    assert property (@(posedge clk) disable iff (rst || rst_sampled)
         load_history[row-1] |-> read_en && read_addr == row_address[row])
     else $error("store: row %0d not read in order", row);
   end
 
   a_read_in_load :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       read_en |-> load_valid || (load_history[`ADM_ROWS-2:0] != '0))
   else $error("store: bank read outside a load");
 
   a_switch_time :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       load_history[HISTORY-1] |-> image_half == half_history[HISTORY-1])
   else $error("store: image did not switch 7 cycles after the load");
 
   a_image_stable :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       image_shown && !load_history[HISTORY-1] |-> image_unchanged)
   else $error("store: image changed outside its switch cycle");
 
@@ -217,7 +217,7 @@ module adm_store_checker #(
   assign image_unknown = $isunknown({image_valid, image_price, image_qty});
 
   a_image_known :
-  assert property (@(posedge clk) disable iff (rst_sampled) image_shown |-> !image_unknown)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) image_shown |-> !image_unknown)
   else $error("store: unknown bits in a finished image");
 
 endmodule

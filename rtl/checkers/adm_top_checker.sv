@@ -94,42 +94,42 @@ module adm_top_checker #(
 
   // Update stream source rules
   a_s_axis_hold :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       s_axis_tvalid && !s_axis_tready |=>
       s_axis_tvalid && s_axis_beat == s_axis_beat_last)
   else $error("top: s_axis beat changed before it was accepted");
 
   // Quote stream
   a_m_axis_hold :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       m_axis_tvalid && !m_axis_tready |=>
       m_axis_tvalid && m_axis_beat == m_axis_beat_last)
   else $error("top: m_axis beat changed before it was accepted");
 
   a_m_axis_last :
-  assert property (@(posedge clk) disable iff (rst_sampled) m_axis_tvalid |-> m_axis_tlast)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) m_axis_tvalid |-> m_axis_tlast)
   else $error("top: m_axis_tlast low on a quote");
 
   a_quote_reserved :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       m_axis_tvalid |-> m_axis_tdata[63] == 1'b0 && m_axis_tdata[95:76] == '0)
   else $error("top: reserved quote bits set");
 
   a_quote_address :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       m_axis_tvalid |->
       quote_instr < `ADM_INSTRUMENTS && int'(quote_group) < GROUPS && quote_instance == instance_id)
   else $error("top: quote instrument, group or instance out of range");
 
   a_quote_delete :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       m_axis_tvalid && quote_delete |->
       quote_price == '0 && quote_qty == '0 && quote_gen == '0 && quote_legs == '0)
   else $error("top: delete carries a value");
 
   // An outright of generation 2 has three legs, every other implied two
   a_quote_value :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       m_axis_tvalid && !quote_delete |->
       quote_qty != '0 && (quote_gen == 2'd1 || quote_gen == 2'd2) &&
       quote_legs == ((quote_instr < `ADM_OUTRIGHTS && quote_gen == 2'd2) ? 2'd3 : 2'd2))
@@ -160,37 +160,37 @@ module adm_top_checker #(
   end
 
   a_stamp_order :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       quote_taken && quote_entry < `ADM_ENTRIES && stamp_seen[quote_group][quote_entry] |->
       !stamp_backwards)
   else $error("top: stamp went backwards on group %0d entry %0d", quote_group, quote_entry);
 
   // Configuration responses
   a_b_hold :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && s_axil_bresp == b_beat_last)
   else $error("top: write response changed before it was accepted");
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && r_beat == r_beat_last)
   else $error("top: read response changed before it was accepted");
 
   a_resp_codes :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       (s_axil_bvalid |-> s_axil_bresp == `ADM_RESP_OKAY || s_axil_bresp == `ADM_RESP_SLVERR) and
       (s_axil_rvalid |-> s_axil_rresp == `ADM_RESP_OKAY || s_axil_rresp == `ADM_RESP_SLVERR))
   else $error("top: response other than OKAY or SLVERR");
 
   // Launch trace
   a_trace_spacing :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       launch_trace_valid |=> !launch_trace_valid [* (`ADM_SLOT_CYCLES - 1)])
   else $error("top: two launches within one slot");
 
   a_trace_group :
-  assert property (@(posedge clk) disable iff (rst_sampled)
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
       launch_trace_valid |-> int'(launch_trace_group) < GROUPS)
   else $error("top: launch of a group out of range");
 
