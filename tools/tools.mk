@@ -56,7 +56,7 @@ synth_run = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
 
 # The tool's estimate of the clock after layout (wires, clock tree, port
 # buffers), from the synthesis log
-synth_layout_estimate = grep -o 'FLOW-040.*' $(1) || { echo "no layout estimate in $(1)" >&2; exit 1; }
+synth_layout_estimate = grep -o -m1 'FLOW-040\] .*' $(1) || { echo "no layout estimate in $(1)" >&2; exit 1; }
 
 # Worst setup slack per kept unit from the endpoint report. An endpoint named
 # without a hierarchy separator sits in the top itself.
