@@ -113,8 +113,8 @@ the last run of each unit. Cells are after layout, without fill and taps.
 | `adm_csr` | 22,536 | yes | 0 | 112.6 / 76.0 | 317.9 / 12.7 | yes |
 | `adm_ingress` | 11,526 | yes | 0 | 123.2 / 86.8 | 322.7 / 14.7 | yes |
 | `adm_sched` | 26,305 | yes | 0 | 60.7 / 83.4 | 606.8 / 13.6 | yes |
-| `adm_net_spread` | 79,662 | yes | 0 | 89.9 / 81.0 | 614.2 / 11.2 | yes |
-| `adm_net_outright_lane` | 49,518 | yes | 0 | 25.8 / 76.6 | 625.6 / 11.5 | yes |
+| `adm_net_spread` | 82,588 | yes | 0 | 113.8 / 80.0 | 608.6 / 10.4 | yes |
+| `adm_net_outright_lane` | 52,550 | yes | 0 | 177.7 / 81.6 | 683.7 / 12.5 | yes |
 | `adm_store` | | no | 120 left | not reached | not reached | yes |
 | `adm_conflate` | | no | 1,453 left | not reached | not reached | yes |
 
@@ -129,17 +129,15 @@ started from unknown values, and passes `test_pricing.test_path_rules`
   violations), so `make pnr` fails for those two units and they have no
   sign-off timing. A hand floorplan with open channels at the pin edges, or
   fewer and larger macros, is the next step.
-- The layout figures of `adm_net_spread`, `adm_qual`, `adm_csr` and
-  `adm_net_outright_lane` were taken before the last timing edits to the
-  spread lane adders and from an earlier synthesis rule, and were not run
-  again on the final RTL. `adm_sched` was laid out again on the final RTL.
+- The layout figures of `adm_qual`, `adm_csr` and `adm_ingress` come from
+  an earlier synthesis rule and were not run again on the final RTL.
 - The minimum input delay of `syn/adm.sdc` is below the clock insertion
   delay, so hold repair adds about 135 ps of buffers per input bit and the
   units grow 1.3 to 2.5 times in layout.
 - `make synth` reports negative setup slack before repair on the adder stage
   of the outright lane (-58 ps) and in conflate (-42 ps). The tool's layout
   estimate meets the clock with 16 ps, and the routed outright lane meets it
-  with 25.8 ps, but that is thin.
+  with 177.7 ps, but conflate has no routed timing yet (see above).
 - Mutants M21, M28, M31 and M32 survive with no finished equivalence proof
   (defaults and a reset value that no reachable state reads, reasons in
   `dv/mutants/survivors.tsv`). With the two waivers (M06, M16) that is more
