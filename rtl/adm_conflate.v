@@ -61,12 +61,8 @@ module adm_conflate #(
   localparam CREDIT_W = 3;
   localparam BEAT_W = `ADM_SEQ_W + VALUE_W + 1 + `ADM_ENTRY_W + GROUP_W;
 
-  integer b;
-  integer e;
-  integer g;
-
   // Every bit at or above a set bit, by doubling steps so that no chain is built
-  function [127:0] fill_up;
+  function automatic [127:0] fill_up;
     input [127:0] bits;
     integer step;
     begin
@@ -77,7 +73,7 @@ module adm_conflate #(
     end
   endfunction
 
-  function [127:0] lowest_one;
+  function automatic [127:0] lowest_one;
     input [127:0] bits;
     begin
       lowest_one = bits & ~(fill_up(bits) << 1);
@@ -117,7 +113,8 @@ module adm_conflate #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : r1_group_scan
+    integer b;
     r1_group_reg   <= qual_group;
     r1_row_reg     <= qual_row;
     r1_addr_reg    <= qual_addr;
@@ -167,7 +164,8 @@ module adm_conflate #(
   reg [BANKS-1:0] qual_hit_d;
   reg [BANKS-1:0] qual_hit_e;
 
-  always @* begin
+  always @* begin : qual_entry_scan
+    integer b;
     qual_entry = {`ADM_ENTRY_W{1'b0}};
     qual_entry_sent = {BANKS{1'b0}};
     qual_hit_d = {BANKS{1'b0}};
@@ -193,7 +191,8 @@ module adm_conflate #(
   reg [VALUE_W-1:0] compare_value;
   reg [VALUE_W-1:0] result_value;
 
-  always @* begin
+  always @* begin : result_differs_scan
+    integer b;
     result_differs = {BANKS{1'b0}};
     compare_value  = {VALUE_W{1'b0}};
     result_value   = {VALUE_W{1'b0}};
@@ -235,7 +234,8 @@ module adm_conflate #(
   reg [CREDIT_W-1:0] reserved_reg;
   wire room = ({1'b0, reserved_reg} + {{CREDIT_W{1'b0}}, a_valid_reg}) < CAPACITY;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : compare_busy_scan
+    integer g;
     if (rst) begin
       compare_busy_reg <= {GROUPS{1'b0}};
       compare_closing_reg <= {GROUPS{1'b0}};
@@ -255,7 +255,8 @@ module adm_conflate #(
 
   // The eligible set is searched twice over, first above the pointer and then
   // from group 0, so one lowest-one search covers the wrap
-  always @* begin
+  always @* begin : group_dirty_scan
+    integer g;
     group_dirty = {GROUPS{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       group_dirty[g] = |dirty_reg[g*ENTRIES+:ENTRIES];
@@ -303,7 +304,9 @@ module adm_conflate #(
   reg [ENTRIES-1:0] pick_upper;
   reg [ENTRIES-1:0] pick_latest;
 
-  always @* begin
+  always @* begin : dirty_upper_scan
+    integer e;
+    integer g;
     dirty_upper = {FLAGS{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
@@ -313,7 +316,8 @@ module adm_conflate #(
     end
   end
 
-  always @* begin
+  always @* begin : pick_dirty_scan
+    integer g;
     pick_dirty  = {ENTRIES{1'b0}};
     pick_upper  = {ENTRIES{1'b0}};
     pick_latest = {ENTRIES{1'b0}};
@@ -337,7 +341,8 @@ module adm_conflate #(
   reg [`ADM_BANK_W-1:0] pick_bank;
   wire b_fire = a_valid_reg && !pick_busy && (pick_dirty != {ENTRIES{1'b0}});
 
-  always @* begin
+  always @* begin : entry_first_scan
+    integer e;
     entry_first = lowest_one({{(128 - 2 * ENTRIES) {1'b0}}, pick_dirty, pick_upper});
     entry_onehot = entry_first[ENTRIES-1:0] | entry_first[2*ENTRIES-1:ENTRIES];
     pick_entry = {`ADM_ENTRY_W{1'b0}};
@@ -352,7 +357,8 @@ module adm_conflate #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : last_entry_scan
+    integer g;
     if (rst) begin
       for (g = 0; g < GROUPS; g = g + 1) begin
         last_entry_reg[g] <= ENTRIES[`ADM_ENTRY_W-1:0] - 1'b1;
@@ -377,7 +383,9 @@ module adm_conflate #(
   reg [FLAGS-1:0] latest_valid_next;
   reg [FLAGS-1:0] sent_valid_next;
 
-  always @* begin
+  always @* begin : dirty_scan
+    integer e;
+    integer g;
     dirty_next = dirty_reg;
     latest_valid_next = latest_valid_reg;
     sent_valid_next = sent_valid_reg;
@@ -447,14 +455,16 @@ module adm_conflate #(
     e_value_reg   <= read_value;
   end
 
-  always @* begin
+  always @* begin : latest_rd_en_scan
+    integer b;
     for (b = 0; b < BANKS; b = b + 1) begin
       latest_rd_en[b] = c_valid_reg && (c_bank_reg == b[`ADM_BANK_W-1:0]);
       sent_wr_en[b]   = d_valid_reg && (d_bank_reg == b[`ADM_BANK_W-1:0]);
     end
   end
 
-  always @* begin
+  always @* begin : read_word_scan
+    integer b;
     read_word = {LATEST_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       if (d_bank_reg == b[`ADM_BANK_W-1:0]) begin

@@ -100,12 +100,11 @@ module adm_csr #(
   localparam CLR_SQUASHES = 7;
   localparam CLR_KINDS = 8;
 
-  integer g;
 
   // Address decode shared by both channels. Each function takes a whole
   // address and looks only at its own field.
   /* verilator lint_off UNUSEDSIGNAL */
-  function address_is;
+  function automatic address_is;
     input [`ADM_AXIL_ADDR_W-1:0] address;
     input [`ADM_AXIL_ADDR_W-1:0] register;
     begin
@@ -113,7 +112,7 @@ module adm_csr #(
     end
   endfunction
 
-  function address_in_group;
+  function automatic address_in_group;
     input [`ADM_AXIL_ADDR_W-1:0] address;
     begin
       address_in_group = ({1'b0, address[`ADM_AXIL_ADDR_W-1:6]} >= {1'b0, FIRST_BLOCK}) &&
@@ -121,7 +120,7 @@ module adm_csr #(
     end
   endfunction
 
-  function [GROUP_W-1:0] address_group;
+  function automatic [GROUP_W-1:0] address_group;
     input [`ADM_AXIL_ADDR_W-1:0] address;
     reg [BLOCK_W-1:0] block;
     begin
@@ -132,7 +131,7 @@ module adm_csr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Saturating event counter, where a clear comes before the increment
-  function [COUNT_W-1:0] count_next;
+  function automatic [COUNT_W-1:0] count_next;
     input [COUNT_W-1:0] value;
     input clear;
     input increment;
@@ -315,7 +314,8 @@ module adm_csr #(
   end
 
   // Shadow configuration update
-  always @(posedge clk) begin
+  always @(posedge clk) begin : count_scan
+    integer g;
     if (rst) begin
       for (g = 0; g < GROUPS; g = g + 1) begin
         count_reg[g] <= `ADM_COUNT_RESET;
@@ -384,7 +384,8 @@ module adm_csr #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : unrouted_scan
+    integer g;
     if (rst) begin
       unrouted_reg <= {COUNT_W{1'b0}};
       for (g = 0; g < GROUPS; g = g + 1) begin

@@ -1,7 +1,7 @@
 // Entry placement table and instrument legs, included inside module bodies
 
 // Row of an entry
-function [`ADM_ROW_W-1:0] adm_entry_row;
+function automatic [`ADM_ROW_W-1:0] adm_entry_row;
   input [`ADM_ENTRY_W-1:0] entry;
   begin
     case (entry)
@@ -16,7 +16,7 @@ function [`ADM_ROW_W-1:0] adm_entry_row;
 endfunction
 
 // Bank of an entry
-function [`ADM_BANK_W-1:0] adm_entry_bank;
+function automatic [`ADM_BANK_W-1:0] adm_entry_bank;
   input [`ADM_ENTRY_W-1:0] entry;
   begin
     if (entry < 6'd12) begin
@@ -34,7 +34,7 @@ function [`ADM_BANK_W-1:0] adm_entry_bank;
 endfunction
 
 // Entry held at a row and bank
-function [`ADM_ENTRY_W-1:0] adm_place_entry;
+function automatic [`ADM_ENTRY_W-1:0] adm_place_entry;
   input [`ADM_ROW_W-1:0] row;
   input [`ADM_BANK_W-1:0] bank;
   begin
@@ -47,7 +47,7 @@ function [`ADM_ENTRY_W-1:0] adm_place_entry;
 endfunction
 
 // Front expiration of an instrument (the outright itself for outrights)
-function [`ADM_EXP_W-1:0] adm_instr_front;
+function automatic [`ADM_EXP_W-1:0] adm_instr_front;
   input [`ADM_INSTR_W-1:0] instr;
   begin
     case (instr)
@@ -62,7 +62,7 @@ function [`ADM_EXP_W-1:0] adm_instr_front;
 endfunction
 
 // Back expiration of an instrument (the outright itself for outrights)
-function [`ADM_EXP_W-1:0] adm_instr_back;
+function automatic [`ADM_EXP_W-1:0] adm_instr_back;
   input [`ADM_INSTR_W-1:0] instr;
   begin
     case (instr)
@@ -77,7 +77,7 @@ function [`ADM_EXP_W-1:0] adm_instr_back;
 endfunction
 
 // Spread instrument of two distinct expirations, in either order
-function [`ADM_INSTR_W-1:0] adm_spread_instr;
+function automatic [`ADM_INSTR_W-1:0] adm_spread_instr;
   input [`ADM_EXP_W-1:0] first;
   input [`ADM_EXP_W-1:0] second;
   reg [`ADM_EXP_W-1:0] front;

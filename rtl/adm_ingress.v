@@ -75,7 +75,7 @@ module adm_ingress #(
   // Sign of a - b in serial arithmetic, from a tree of less-than and equal
   // pairs, because a subtract of the port's sequence is built as a ripple
   // chain and misses the clock
-  function seq_before;
+  function automatic seq_before;
     input [`ADM_SEQ_W-1:0] a;
     input [`ADM_SEQ_W-1:0] b;
     reg [`ADM_SEQ_W-1:0] less;

@@ -44,7 +44,7 @@ module adm_net_outright_lane #(
   localparam LOW_W = SUM_W / 2;
 
   // Expiration at position index among those other than target
-  function [`ADM_EXP_W-1:0] other_expiration;
+  function automatic [`ADM_EXP_W-1:0] other_expiration;
     input [`ADM_EXP_W-1:0] target;
     input [`ADM_EXP_W-1:0] index;
     begin
@@ -54,7 +54,7 @@ module adm_net_outright_lane #(
 
   // Spread entry that converts expiration from into to on our side. The
   // conversion is subtracted when from is the front month.
-  function [`ADM_ENTRY_W-1:0] conv_entry;
+  function automatic [`ADM_ENTRY_W-1:0] conv_entry;
     input [`ADM_EXP_W-1:0] from;
     input [`ADM_EXP_W-1:0] to;
     begin
@@ -65,7 +65,7 @@ module adm_net_outright_lane #(
   // Carry-select add. The upper half is formed for both carries while the
   // lower half ripples, because synthesis builds a full-width ripple adder
   // that misses the clock at the slow corner.
-  function [SUM_W-1:0] add_select;
+  function automatic [SUM_W-1:0] add_select;
     input [SUM_W-1:0] a;
     input [SUM_W-1:0] b;
     input carry;

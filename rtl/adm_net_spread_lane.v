@@ -107,7 +107,7 @@ module adm_net_spread_lane #(
   reg second_neg;
   // Carry-select add, as in the outright lane, because synthesis builds a
   // full-width ripple adder that misses the clock at the slow corner
-  function [PART_W-1:0] add_select;
+  function automatic [PART_W-1:0] add_select;
     input [PART_W-1:0] a;
     input [PART_W-1:0] b;
     input carry;

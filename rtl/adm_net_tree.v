@@ -52,7 +52,7 @@ module adm_net_tree #(
     end
   endfunction
 
-  function take_right;
+  function automatic take_right;
     input ask;
     input left_valid;
     input signed [`ADM_PRICE_W-1:0] left_price;

@@ -96,8 +96,6 @@ module adm_qual #(
   // Descriptor queue fields
   localparam DESC_W = GROUP_W + `ADM_SEQ_W + 1 + 2 * `ADM_MASK_W + 1 + `ADM_SPEC_ID_W + `ADM_TIME_W;
 
-  integer b;
-  integer i;
 
   // Descriptor queue
   // A descriptor comes 8 cycles ahead of its row 0 and the next launch's
@@ -272,7 +270,8 @@ module adm_qual #(
   reg signed [`ADM_PRICE_W-1:0] lane_direct;
   reg lane_crossed;
 
-  always @* begin
+  always @* begin : lane_keep_scan
+    integer b;
     lane_keep = {`ADM_BANKS{1'b0}};
     lane_entry = {`ADM_ENTRY_W{1'b0}};
     lane_implied = {`ADM_PRICE_W{1'b0}};
@@ -330,7 +329,8 @@ module adm_qual #(
   reg [`ADM_ENTRY_W-1:0] row_entry;
   reg row_mask_bit;
 
-  always @* begin
+  always @* begin : row_keep_scan
+    integer b;
     row_keep = {`ADM_BANKS{1'b0}};
     row_entry = {`ADM_ENTRY_W{1'b0}};
     row_mask_bit = 1'b0;
@@ -354,7 +354,8 @@ module adm_qual #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : qual_row_scan
+    integer i;
     qual_row     <= s1_row_reg;
     qual_first   <= (s1_row_reg == {`ADM_ROW_W{1'b0}});
     qual_last    <= (s1_row_reg == LAST_ROW[`ADM_ROW_W-1:0]);

@@ -40,7 +40,7 @@ module adm_sched_calendar #(
   localparam BUILD_PLACE = 3'd5;
 
   // Deadline step 840 / w, with 840 the least common multiple of 1 to 8
-  function [COUNT_W-1:0] deadline_step;
+  function automatic [COUNT_W-1:0] deadline_step;
     input [`ADM_WEIGHT_W-1:0] weight;
     begin
       case (weight)

@@ -292,7 +292,7 @@ module adm_store #(
   endgenerate
 
   // Address of a group's row, group * 6 + row without a multiplier
-  function [ADDR_W-1:0] row_address;
+  function automatic [ADDR_W-1:0] row_address;
     input [GROUP_W-1:0] addr_group;
     input [`ADM_ROW_W-1:0] addr_row;
     reg [GROUP_W+2:0] sum;

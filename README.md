@@ -145,9 +145,6 @@ started from unknown values, and passes `test_pricing.test_path_rules`
 - The formal proofs of the launch bound assume equal weights and no
   speculation, and the property that no beat equal to the last value sent is
   sent again is checked in simulation only (the proof did not finish).
-- Yosys' `read_slang` builds `adm_conflate` wrongly (a loop variable shared
-  by several always blocks), so the conflate proofs read it with
-  `read_verilog`.
 - On the gate-level netlist only `test_pricing.test_path_rules` runs; the
   whole module exceeds the 3,000 s limit.
 - A group is loading for seven cycles after its grant and a slot is six, so
