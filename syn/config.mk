@@ -23,16 +23,17 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO.$(UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The macro pins are short M4 stubs beside the M4 supply stripes and
-# obstructions of the macro. With a halo of 2 um the router left hundreds of
-# M4 spacing faults at the pin edges (adm_store about 400, adm_conflate about
-# 1,800), so these units get the platform's 10 um.
+# The macro pins are short M4 stubs beside the M4 supply rails and the
+# obstruction of the macro. Placed by the macro placer, off the routing grid,
+# they left hundreds of M4 spacing faults at the pin edges, so these units
+# place their macros in columns with every pin on a track.
 MACRO_PLACE_HALO.adm_store = 10 10
 MACRO_PLACE_HALO.adm_conflate = 10 10
-
-# Rows stop this far from a macro, to leave the pin edge room for wires
-MACRO_ROWS_HALO_X.adm_store = 6
-export MACRO_ROWS_HALO_X = $(or $(MACRO_ROWS_HALO_X.$(UNIT)),2)
+MACRO_PLACEMENT_TCL.adm_store = $(ADM_HOME)/syn/macro_place.tcl
+MACRO_PLACEMENT_TCL.adm_conflate = $(ADM_HOME)/syn/macro_place.tcl
+ifneq ($(MACRO_PLACEMENT_TCL.$(UNIT)),)
+export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL.$(UNIT))
+endif
 
 # Slow and fast corners
 export CORNER = WC
