@@ -41,7 +41,8 @@ module adm_net_outright_lane #(
   localparam PATHS = `ADM_OUTRIGHT_CANDS;
   localparam TREE_DEPTH = 5;
   localparam OPP_DELAY = TREE_DEPTH + 2;
-  localparam LOW_W = SUM_W / 2;
+  localparam ADD_W = SUM_W;
+  localparam ADD_LOW_W = ADD_W / 2;
 
   // Expiration at position index among those other than target
   function automatic [`ADM_EXP_W-1:0] other_expiration;
@@ -62,23 +63,7 @@ module adm_net_outright_lane #(
     end
   endfunction
 
-  // Carry-select add. The upper half is formed for both carries while the
-  // lower half ripples, because synthesis builds a full-width ripple adder
-  // that misses the clock at the slow corner.
-  function automatic [SUM_W-1:0] add_select;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input carry;
-    reg [LOW_W:0] low;
-    reg [SUM_W-LOW_W-1:0] high_zero;
-    reg [SUM_W-LOW_W-1:0] high_one;
-    begin
-      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + {{LOW_W{1'b0}}, carry};
-      high_zero = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
-      high_one = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + 1'b1;
-      add_select = {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
-    end
-  endfunction
+  `include "adm_add_select.vh"
 
   // Operand select
   reg [OTHERS*PRICE_W-1:0] base_price_reg;

@@ -34,7 +34,8 @@ module adm_net_spread_lane #(
   localparam PRICE_W = `ADM_PRICE_W;
   localparam QTY_W = `ADM_QTY_W;
   localparam PART_W = `ADM_PRICE_W + 1;
-  localparam LOW_W = PART_W / 2;
+  localparam ADD_W = PART_W;
+  localparam ADD_LOW_W = ADD_W / 2;
   localparam SUM_W = `ADM_SUM_W;
   localparam PATHS = `ADM_SPREAD_CANDS;
   localparam TREE_DEPTH = 3;
@@ -105,22 +106,8 @@ module adm_net_spread_lane #(
   reg [`ADM_ENTRY_W-1:0] first_entry;
   reg [`ADM_ENTRY_W-1:0] second_entry;
   reg second_neg;
-  // Carry-select add, as in the outright lane, because synthesis builds a
-  // full-width ripple adder that misses the clock at the slow corner
-  function automatic [PART_W-1:0] add_select;
-    input [PART_W-1:0] a;
-    input [PART_W-1:0] b;
-    input carry;
-    reg [LOW_W:0] low;
-    reg [PART_W-LOW_W-1:0] high_zero;
-    reg [PART_W-LOW_W-1:0] high_one;
-    begin
-      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + {{LOW_W{1'b0}}, carry};
-      high_zero = a[PART_W-1:LOW_W] + b[PART_W-1:LOW_W];
-      high_one = a[PART_W-1:LOW_W] + b[PART_W-1:LOW_W] + 1'b1;
-      add_select = {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
-    end
-  endfunction
+
+  `include "adm_add_select.vh"
 
   integer add_path;
   reg [PART_W-1:0] leg_a;
