@@ -525,9 +525,8 @@ Scheduling
 The engine grants at most one launch every six cycles, a *slot*. A group is
 *requesting* when it has an event not yet reflected by a snapshot, or when an
 update without the snapshot flag is in flight on s_axis for it while it is
-``LIVE``. Every grant is shown on the launch
-trace port. Grants are work-conserving and weighted by each group's weight
-*w* (1 to 8).
+``LIVE``. Every grant is shown on the launch trace port. Grants are
+work-conserving and weighted by each group's weight *w* (1 to 8).
 
 * With equal weights the grants are round robin, so a requesting group is
   granted within ``GROUPS`` slots.
@@ -539,6 +538,43 @@ trace port. Grants are work-conserving and weighted by each group's weight
 * A weight change takes effect from the group's next launch. The calendar is
   then rebuilt, which takes at most 3 × Σ*w* + 3 cycles, and the order of
   grants changes at the first round boundary after the rebuild.
+
+Service bound
+~~~~~~~~~~~~~
+
+The grants follow the calendar in force, of *W* = Σ*w* positions in which each group
+holds *w* positions, built from the weights of every group's last launch.
+The group's *c*-th position (counting from 0) lies at or after
+*c* × *W* / *w* and before (*c* + 1) × *W* / *w*. A group is *waiting* in
+every cycle in which it is requesting and is neither loading (from its grant
+to its snapshot, seven cycles) nor held. A group is *held* while a launch
+that carries its own speculation is in flight and that speculation is still
+open. Its hold ends when the tail arrives or the update is dropped.
+
+While a group of weight *w* waits, at most *D* + 2 launches are granted to
+other groups before its own grant, where
+
+* *D* = min(*W* − *w*, ⌈2*W* / *w*⌉ − 2) for a wait within one calendar, and
+* *D* = ⌊*W* / *w*⌋ + ⌈*W*′ / *w*′⌉ − 2 for a wait in which the calendar
+  switches from weights (*W*, *w*) to (*W*′, *w*′).
+
+*D* counts the other groups' calendar positions that the walk can pass
+before it reaches the group. The two further grants are owed positions: a
+group that is loading when the walk passes its position is owed that slot
+and is granted first at a later slot, and at most two groups are owed at
+once.
+
+The grant of the waiting group, seen on the launch trace port, comes at most
+6 × (*D* + 3) cycles after the first cycle of its wait. An event of the group
+in cycle *t* is reflected by a snapshot by cycle *t* + 6 × (*D* + 4) + 1. For
+example, with weights (8, 1, 1, …, 1) at 16 groups *W* is 23, so group 0
+waits for at most 6 other grants and 42 cycles, and every other group for at
+most 24 grants and 150 cycles.
+
+A group's own held speculation adds the time until its tail arrives, and
+the wait starts again when the hold ends. Another group's speculation changes
+nothing in this bound, because a speculative launch takes that group's own
+calendar position like any other launch.
 
 Configuration and status registers
 ----------------------------------
