@@ -547,9 +547,12 @@ holds *w* positions, built from the weights of every group's last launch.
 The group's *c*-th position (counting from 0) lies at or after
 *c* × *W* / *w* and before (*c* + 1) × *W* / *w*. A group is *waiting* in
 every cycle in which it is requesting and is neither loading (from its grant
-to its snapshot, seven cycles) nor held. A group is *held* while a launch
-that carries its own speculation is in flight and that speculation is still
-open. Its hold ends when the tail arrives or the update is dropped.
+to its snapshot, seven cycles) nor held. A launch carries its group's
+speculation when it was granted for an update in flight while the group had
+no event waiting, and that update's tail is accepted five or more cycles
+after the grant shows on the trace port. The group is then *held* from the
+grant until two cycles after the tail is accepted, and cannot be granted
+meanwhile.
 
 While a group of weight *w* waits, at most *D* + 2 launches are granted to
 other groups before its own grant, where
