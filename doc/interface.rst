@@ -522,37 +522,56 @@ groups.
 Scheduling
 ----------
 
-The engine grants at most one launch every six cycles, a *slot*. A group is
-*requesting* when it has an event not yet reflected by a snapshot, or when an
-update without the snapshot flag is in flight on s_axis for it while it is
-``LIVE``. Every grant is shown on the launch trace port. Grants are
+The engine grants at most one launch every six cycles, a *slot*. While any
+group can be granted, grants follow each other exactly six cycles apart, so
+under load a slot and a grant are the same thing. A group is *requesting*
+when it has an event (commit, gap or configuration write) not yet reflected
+by a snapshot, or when it has an update in flight that opened a
+speculation. An update opens a speculation when its head has
+no snapshot flag, an instrument of 20 or below and a group below
+``GROUPS``, arrives while the group is ``LIVE``, and does not itself end a
+packet that had opened one (a head where a tail was expected). The update
+stays in flight until its tail, or the beat that ends its packet, is
+accepted. Every grant is shown on the launch trace port. Grants are
 work-conserving and weighted by each group's weight *w* (1 to 8).
 
 * With equal weights the grants are round robin, so a requesting group is
   granted within ``GROUPS`` slots.
-* Over any 256 consecutive slots in which a set of groups is continuously
-  requesting, each of them is granted within 2 slots of 256 × *w* / Σ*w*,
-  where Σ*w* is the sum of the weights of all groups. A group is never
-  granted in two consecutive slots, so a share above one half of the slots
-  cannot be given.
+* Over any 256 consecutive slots in which every group is continuously
+  requesting, each group is granted within 2 slots of 256 × *w* / Σ*w*,
+  where Σ*w* is the sum of all weights, provided no group's share is above
+  one half. A group is never granted in two consecutive slots, so a share
+  above one half cannot be given. When only some groups request, the others'
+  positions are skipped and the requesting groups get more than their share,
+  and the service bound below is what holds.
 * A weight change takes effect from the group's next launch. The calendar is
-  then rebuilt, which takes at most 3 × Σ*w* + 3 cycles, and the order of
-  grants changes at the first round boundary after the rebuild.
+  then rebuilt, which takes at most 3 × Σ*w* + 3 cycles with the new weights,
+  and the order of grants changes at the first round boundary after the
+  rebuild. A change made during a rebuild waits for that rebuild's switch and
+  is applied by the next one.
 
 Service bound
 ~~~~~~~~~~~~~
 
-The grants follow the calendar in force, of *W* = Σ*w* positions in which each group
-holds *w* positions, built from the weights of every group's last launch.
-The group's *c*-th position (counting from 0) lies at or after
-*c* × *W* / *w* and before (*c* + 1) × *W* / *w*. A group is *waiting* in
-every cycle in which it is requesting and is neither loading (from its grant
-to its snapshot, seven cycles) nor held. A launch carries its group's
-speculation when it was granted for an update in flight while the group had
-no event waiting, and that update's tail is accepted five or more cycles
-after the grant shows on the trace port. The group is then *held* from the
-grant until two cycles after the tail is accepted, and cannot be granted
-meanwhile.
+The grants follow the calendar in force, of *W* = Σ*w* positions in which
+each group holds *w* positions. The group's *c*-th position (counting from
+0) lies at or after *c* × *W* / *w* and before (*c* + 1) × *W* / *w*. In
+every slot the walk grants the first position from its pointer whose group
+can be granted, and moves the pointer past it.
+
+A group is *loading* from its grant to its snapshot, seven cycles in all,
+and is never granted then. A group that is loading and requesting when the
+walk passes its position is *owed* a slot. An owed group is granted before
+the walk, the lowest group number first, as soon as it can be granted. The
+debt is a flag, not a count, and it is cleared when the group is granted or
+is not requesting at a grant, so at most two groups are owed at once.
+
+A launch carries its group's speculation when it was granted for an update
+in flight while the group had no event waiting, and that update's tail is
+accepted five or more cycles after the grant shows on the trace port. The
+group is then *held* from the grant until two cycles after the tail is
+accepted, and cannot be granted meanwhile. A group is *waiting* in every
+cycle in which it is requesting and is neither loading nor held.
 
 While a group of weight *w* waits, at most *D* + 2 launches are granted to
 other groups before its own grant, where
@@ -561,23 +580,28 @@ other groups before its own grant, where
 * *D* = ⌊*W* / *w*⌋ + ⌈*W*′ / *w*′⌉ − 2 for a wait in which the calendar
   switches from weights (*W*, *w*) to (*W*′, *w*′).
 
-*D* counts the other groups' calendar positions that the walk can pass
-before it reaches the group. The two further grants are owed positions: a
-group that is loading when the walk passes its position is owed that slot
-and is granted first at a later slot, and at most two groups are owed at
-once.
+*D* counts the other groups' positions that the walk can pass before it
+reaches the group, and the two further grants are the owed groups. The
+switch cannot be seen at the ports, so where it is unknown whether a wait
+crossed it, the larger bound applies.
 
 The grant of the waiting group, seen on the launch trace port, comes at most
 6 × (*D* + 3) cycles after the first cycle of its wait. An event of the group
-in cycle *t* is reflected by a snapshot by cycle *t* + 6 × (*D* + 4) + 1. For
-example, with weights (8, 1, 1, …, 1) at 16 groups *W* is 23, so group 0
-waits for at most 6 other grants and 42 cycles, and every other group for at
-most 24 grants and 150 cycles.
+in cycle *t* is reflected by a snapshot by cycle *t* + 6 × (*D* + 4) + 1,
+unless the group's own speculation holds it meanwhile. For example, with weights
+(8, 1, 1, …, 1) at 16 groups *W* is 23, so group 0 waits for at most 6 other
+grants and 42 cycles, and every other group for at most 24 grants and 150
+cycles.
 
 A group's own held speculation adds the time until its tail arrives, and
-the wait starts again when the hold ends. Another group's speculation changes
-nothing in this bound, because a speculative launch takes that group's own
-calendar position like any other launch.
+the wait starts again when the hold ends. When the commit gate drops a
+launch (its update dropped, or its tail still outstanding when the first
+results reach the gate), the events its snapshot reflected count as not
+reflected again from the seventeenth cycle after its grant, and the wait
+starts again there. Only a launch that carries a speculation can be dropped,
+so this too is part of the group's own hold. Another group's speculation changes nothing in this bound, because a
+speculative launch takes that group's own calendar position like any other
+launch.
 
 Configuration and status registers
 ----------------------------------
