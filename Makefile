@@ -88,6 +88,7 @@ SEED.test_model := 0
 GROUPS.test_soak := 4
 GROUPS.test_counters := 4
 GROUPS.test_coverage_unrouted := 4
+GROUPS.test_service_cases := 4
 
 TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
 UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
