@@ -570,7 +570,10 @@ A launch carries its group's speculation when it was granted for an update
 in flight while the group had no event waiting, and that update's tail is
 accepted five or more cycles after the grant shows on the trace port. The
 group is then *held* from the grant until two cycles after the tail is
-accepted, and cannot be granted meanwhile. A group is *waiting* in every
+accepted, and cannot be granted meanwhile. The commit of that update comes
+after the launch's snapshot, so it is an event of its own, and the group is
+launched once more with the same book (its quotes are then unchanged and
+nothing is sent). A group is *waiting* in every
 cycle in which it is requesting and is neither loading nor held.
 
 While a group of weight *w* waits, at most *D* + 2 launches are granted to
