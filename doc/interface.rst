@@ -599,9 +599,11 @@ cycles.
 A group's own held speculation adds the time until its tail arrives, and
 the wait starts again when the hold ends. When the commit gate drops a
 launch (its update dropped, or its tail still outstanding when the first
-results reach the gate), the events its snapshot reflected count as not
-reflected again from the seventeenth cycle after its grant, and the wait
-starts again there. Only a launch that carries a speculation can be dropped,
+results reach the gate), the group requests again from the seventeenth
+cycle after that launch's grant, and the wait starts again there. Its events
+taken by the dropped snapshot count as not reflected again from that cycle.
+The group requests then even when that snapshot took no event, so a dropped
+launch is always followed by one more launch of its group. Only a launch that carries a speculation can be dropped,
 so this too is part of the group's own hold. Another group's speculation changes nothing in this bound, because a
 speculative launch takes that group's own calendar position like any other
 launch.
