@@ -527,7 +527,8 @@ group can be granted, grants follow each other exactly six cycles apart, so
 under load a slot and a grant are the same thing. A group is *requesting*
 when it has an event (commit, gap or configuration write) not yet reflected
 by a snapshot, or when it has an update in flight that opened a
-speculation. An update opens a speculation when its head has
+speculation and the group has not been granted since that head. An update
+opens a speculation when its head has
 no snapshot flag, an instrument of 20 or below and a group below
 ``GROUPS``, arrives while the group is ``LIVE``, and does not itself end a
 packet that had opened one (a head where a tail was expected). The update
@@ -573,7 +574,9 @@ group is then *held* from the grant until two cycles after the tail is
 accepted, and cannot be granted meanwhile. The commit of that update comes
 after the launch's snapshot, so it is an event of its own, and the group is
 launched once more with the same book (its quotes are then unchanged and
-nothing is sent). A group is *waiting* in every
+nothing is sent). A grant while the group had an event waiting does not
+carry the speculation but takes it all the same, so the update asks for
+nothing more until its tail, whose commit is then an event like any other. A group is *waiting* in every
 cycle in which it is requesting and is neither loading nor held.
 
 While a group of weight *w* waits, at most *D* + 2 launches are granted to

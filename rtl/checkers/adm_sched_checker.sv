@@ -1,11 +1,10 @@
-// Bound checks on the scheduler: slots, pending bits, holds and descriptors
+// Bound checks on the scheduler: slots, pending bits, holds, calendar and service time
 `include "adm_defs.vh"
 
 module adm_sched_checker #(
-    parameter GROUPS = 16,
+    parameter GROUPS  = 16,
     parameter GROUP_W = 4,
-    // Grants of other groups a waiting group may see at equal weights
-    parameter LAUNCH_BOUND = GROUPS
+    parameter ENTRY_W = $clog2(8 * GROUPS + 1) - 1
 ) (
     input logic clk,
     input logic rst,
@@ -16,6 +15,7 @@ module adm_sched_checker #(
     input logic repend_valid,
     input logic [GROUP_W-1:0] repend_group,
     input logic spec_open,
+    input logic [GROUP_W-1:0] spec_group,
     input logic [`ADM_SPEC_ID_W-1:0] spec_id,
     input logic [`ADM_WEIGHT_W-1:0] cfg_lookup_weight,
     input logic load_valid,
@@ -25,14 +25,16 @@ module adm_sched_checker #(
     input logic desc_spec,
     input logic [`ADM_SPEC_ID_W-1:0] desc_spec_id,
     input logic [GROUPS-1:0] pending,
-    input logic [GROUPS*`ADM_WEIGHT_W-1:0] weights,
     input logic build_place,
-    input logic build_found
+    input logic build_found,
+    input logic switch_valid,
+    input logic [GROUPS*8*ENTRY_W-1:0] active_pos,
+    input logic [GROUPS*`ADM_WEIGHT_W-1:0] active_count
 );
 
   localparam HISTORY = `ADM_LOAD_CYCLES;
   localparam SLOT_INDEX = `ADM_SLOT_CYCLES - 1;
-  localparam COUNT_W = $clog2(LAUNCH_BOUND + 2);
+  localparam SLOTS = 8;
 
   // Reset as the design's flops saw it at the last edge. The simulator tests
   // disable iff with current values at the tick, where a one-cycle reset
@@ -96,88 +98,314 @@ module adm_sched_checker #(
     end
   end
 
-  // Waiting groups at equal weights and the grants others got meanwhile
-  logic uniform;
-  logic [GROUPS-1:0] waiting;
-  logic [COUNT_W-1:0] others[GROUPS];
+  // Speculation taken by a grant. The grant decision comes one cycle before
+  // load_valid, so we compare with the speculation of that cycle.
+  logic spec_open_last;
+  logic [GROUP_W-1:0] spec_group_last;
+  logic [`ADM_SPEC_ID_W-1:0] spec_id_last;
+  logic taken_valid;
+  logic [`ADM_SPEC_ID_W-1:0] taken_id;
   always_ff @(posedge clk) begin
     if (rst) begin
-      uniform <= 1'b1;
-      waiting <= '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        others[g] <= '0;
-      end
+      spec_open_last <= 1'b0;
+      spec_group_last <= '0;
+      spec_id_last <= '0;
+      taken_valid <= 1'b0;
+      taken_id <= '0;
     end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        if (weights[g*`ADM_WEIGHT_W+:`ADM_WEIGHT_W] != `ADM_WEIGHT_RESET) begin
-          uniform <= 1'b0;
-        end
-        if (load_valid && load_group == GROUP_W'(g)) begin
-          waiting[g] <= 1'b0;
-          others[g]  <= '0;
-        end else begin
-          if (set_now[g] && !in_flight[g]) begin
-            waiting[g] <= 1'b1;
+      spec_open_last <= spec_open;
+      spec_group_last <= spec_group;
+      spec_id_last <= spec_id;
+      if (load_valid && spec_open_last && spec_group_last == load_group) begin
+        taken_valid <= 1'b1;
+        taken_id <= spec_id_last;
+      end else if (!spec_open || spec_id != taken_id) begin
+        taken_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Weights of the calendar in force, one group's field
+  function automatic int weight_of(input logic [GROUPS*`ADM_WEIGHT_W-1:0] counts, input int group);
+    return int'(counts[group*`ADM_WEIGHT_W+:`ADM_WEIGHT_W]);
+  endfunction
+
+  // Grants to other groups that the calendar walk can pass, within one
+  // calendar of total W and weight w, and across a switch to (W', w'). A
+  // weight of 0 is taken as 1 only to avoid a divide by zero, because the
+  // calendar assertions below already fail on it.
+  function automatic int within_bound(input int total, input int weight);
+    int spacing;
+    if (weight < 1) weight = 1;
+    spacing = (2 * total + weight - 1) / weight - 2;
+    return (total - weight < spacing) ? total - weight : spacing;
+  endfunction
+
+  function automatic int switch_bound(input int total, input int weight, input int new_total,
+                                      input int new_weight);
+    if (weight < 1) weight = 1;
+    if (new_weight < 1) new_weight = 1;
+    return total / weight + (new_total + new_weight - 1) / new_weight - 2;
+  endfunction
+
+  // Calendar in force. Every position from 0 to W - 1 is used once, and the
+  // c-th position of a group of weight w lies in [cW/w, (c + 1)W/w), which we
+  // test as cW <= pw < (c + 1)W to stay in integers.
+  int calendar_total;
+  logic calendar_permutation;
+  logic [GROUPS-1:0] calendar_window;
+  always_comb begin : calendar_scan
+    logic [SLOTS*GROUPS-1:0] used;
+    int weight;
+    int position;
+    calendar_total = 0;
+    for (int g = 0; g < GROUPS; g++) begin
+      calendar_total += weight_of(active_count, g);
+    end
+    used = '0;
+    calendar_permutation = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      weight = weight_of(active_count, g);
+      calendar_window[g] = weight >= 1 && weight <= SLOTS;
+      for (int c = 0; c < SLOTS; c++) begin
+        if (c < weight) begin
+          position = int'(active_pos[(g*SLOTS+c)*ENTRY_W+:ENTRY_W]);
+          if (c * calendar_total > position * weight
+              || position * weight >= (c + 1) * calendar_total) begin
+            calendar_window[g] = 1'b0;
           end
-          // The bound restarts once a hold on the group ends
-          if (hold_valid && hold_group == GROUP_W'(g)) begin
-            others[g] <= '0;
-          end else if (waiting[g] && load_valid && others[g] <= COUNT_W'(LAUNCH_BOUND)) begin
-            others[g] <= others[g] + 1'b1;
+          if (position >= calendar_total || used[position]) begin
+            calendar_permutation = 1'b0;
           end
+          used[position] = 1'b1;
         end
       end
     end
   end
 
-  // Cycle bounds at equal weights, checked only while no speculation has
-  // opened since reset because the proofs assume none. The proofs give 20
-  // and 26 cycles at four groups, and we scale them by one slot per group.
-  localparam WAIT_CYCLES = 6 * (GROUPS - 1) + 2;
-  localparam SNAPSHOT_CYCLES = WAIT_CYCLES + `ADM_SLOT_CYCLES;
-  localparam CYCLES_W = $clog2(SNAPSHOT_CYCLES + 2);
-  logic quiet;
+  // The launcher's switch shows in the active calendar one cycle later
+  logic calendar_switched;
+  always_ff @(posedge clk) calendar_switched <= !rst && switch_valid;
+
+  // Waiting groups. A group waits while it requests and is neither loading
+  // (grant to snapshot) nor held by its own speculative launch.
   logic [GROUPS-1:0] owed;
-  logic [CYCLES_W-1:0] wait_cycles[GROUPS];
-  logic [CYCLES_W-1:0] owed_cycles[GROUPS];
+  logic [GROUPS-1:0] requesting;
+  logic [GROUPS-1:0] loading;
+  logic [GROUPS-1:0] held;
+  logic [GROUPS-1:0] waiting;
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      requesting[g] = owed[g] || (spec_open && spec_group == GROUP_W'(g)
+          && !(taken_valid && taken_id == spec_id));
+      loading[g] = in_flight[g] || snapshot[g];
+      held[g] = (desc_valid && desc_spec && desc_group == GROUP_W'(g))
+          || (hold_valid && hold_group == GROUP_W'(g));
+      waiting[g] = requesting[g] && !loading[g] && !held[g];
+    end
+  end
+
+  // State of each wait: the calendar at its first cycle, the calendar it
+  // switched to, the cycles so far and the grants other groups got
+  logic [GROUPS-1:0] wait_open;
+  logic [GROUPS-1:0] wait_crossed;
+  int wait_total[GROUPS];
+  int wait_weight[GROUPS];
+  int new_total[GROUPS];
+  int new_weight[GROUPS];
+  int wait_cycles[GROUPS];
+  int wait_others[GROUPS];
+  int last_bound[GROUPS];
+  int event_age[GROUPS];
+
+  // Bound of the wait in this cycle
+  logic [GROUPS-1:0] crossed;
+  logic [GROUPS-1:0] second_switch;
+  int start_total[GROUPS];
+  int start_weight[GROUPS];
+  int cross_total[GROUPS];
+  int cross_weight[GROUPS];
+  int slot_bound[GROUPS];
+  int others_now[GROUPS];
+  int cycles_now[GROUPS];
+  int event_bound[GROUPS];
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      start_total[g] = wait_open[g] ? wait_total[g] : calendar_total;
+      start_weight[g] = wait_open[g] ? wait_weight[g] : weight_of(active_count, g);
+      crossed[g] = wait_open[g] && (wait_crossed[g] || calendar_switched);
+      second_switch[g] = waiting[g] && wait_open[g] && wait_crossed[g] && calendar_switched;
+      cross_total[g] = wait_crossed[g] ? new_total[g] : calendar_total;
+      cross_weight[g] = wait_crossed[g] ? new_weight[g] : weight_of(active_count, g);
+      if (crossed[g]) begin
+        slot_bound[g] =
+            switch_bound(start_total[g], start_weight[g], cross_total[g], cross_weight[g]);
+      end else begin
+        slot_bound[g] = within_bound(start_total[g], start_weight[g]);
+      end
+      others_now[g] = (wait_open[g] ? wait_others[g] : 0)
+          + ((load_valid && load_group != GROUP_W'(g)) ? 1 : 0);
+      cycles_now[g] = wait_open[g] ? wait_cycles[g] : 0;
+      event_bound[g] = waiting[g] ? slot_bound[g] : last_bound[g];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      quiet <= 1'b1;
-      owed  <= '0;
+      owed <= '0;
+      wait_open <= '0;
+      wait_crossed <= '0;
       for (int g = 0; g < GROUPS; g++) begin
-        wait_cycles[g] <= '0;
-        owed_cycles[g] <= '0;
+        wait_total[g]  <= GROUPS;
+        wait_weight[g] <= 1;
+        new_total[g]   <= GROUPS;
+        new_weight[g]  <= 1;
+        wait_cycles[g] <= 0;
+        wait_others[g] <= 0;
+        last_bound[g]  <= within_bound(GROUPS, 1);
+        event_age[g]   <= 0;
       end
     end else begin
-      if (spec_open) begin
-        quiet <= 1'b0;
-      end
       owed <= set_now | (owed & ~snapshot);
       for (int g = 0; g < GROUPS; g++) begin
-        if (!owed[g] || snapshot[g]) begin
-          owed_cycles[g] <= '0;
-        end else if (owed_cycles[g] != '1) begin
-          owed_cycles[g] <= owed_cycles[g] + 1'b1;
+        if (waiting[g]) begin
+          wait_open[g] <= 1'b1;
+          wait_crossed[g] <= crossed[g];
+          wait_total[g] <= start_total[g];
+          wait_weight[g] <= start_weight[g];
+          wait_cycles[g] <= cycles_now[g] + 1;
+          wait_others[g] <= others_now[g];
+          last_bound[g] <= slot_bound[g];
+          if (!wait_crossed[g]) begin
+            new_total[g]  <= calendar_total;
+            new_weight[g] <= weight_of(active_count, g);
+          end
+        end else begin
+          wait_open[g] <= 1'b0;
+          wait_crossed[g] <= 1'b0;
         end
-        if (!owed[g] || in_flight[g] || snapshot[g]) begin
-          wait_cycles[g] <= '0;
-        end else if (wait_cycles[g] != '1) begin
-          wait_cycles[g] <= wait_cycles[g] + 1'b1;
+
+        // Age of the oldest event not yet in a snapshot. A hold restarts it,
+        // as if the event came in the hold's last cycle.
+        if (owed[g] && !snapshot[g]) begin
+          event_age[g] <= held[g] ? 1 : event_age[g] + 1;
+        end else if (set_now[g]) begin
+          event_age[g] <= 1;
+        end else begin
+          event_age[g] <= 0;
         end
       end
     end
   end
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_bound
+  for (genvar g = 0; g < GROUPS; g++) begin : g_service
+    slot_bound_held :
     assert property (@(posedge clk) disable iff (rst || rst_sampled)
-        uniform && quiet && !spec_open && wait_cycles[g] >= CYCLES_W'(WAIT_CYCLES)
-        |-> load_valid && load_group == GROUP_W'(g))
-    else $error("sched: group %0d waited over %0d cycles for its grant", g, WAIT_CYCLES);
+        waiting[g] |-> others_now[g] <= slot_bound[g] + 2)
+    else
+      $error(
+          "sched: group %0d waited through %0d grants to other groups, bound %0d",
+          g,
+          $sampled(
+              others_now[g]
+          ),
+          $sampled(
+              slot_bound[g]
+          ) + 2
+      );
 
+    grant_bound_held :
     assert property (@(posedge clk) disable iff (rst || rst_sampled)
-        uniform && quiet && !spec_open && owed_cycles[g] >= CYCLES_W'(SNAPSHOT_CYCLES) |-> snapshot[g])
-    else $error("sched: work for group %0d waited over %0d cycles for a snapshot", g,
-                SNAPSHOT_CYCLES);
+        waiting[g] |-> cycles_now[g] < `ADM_SLOT_CYCLES * (slot_bound[g] + 3))
+    else
+      $error(
+          "sched: group %0d still waiting %0d cycles after its wait began, bound %0d",
+          g,
+          $sampled(
+              cycles_now[g]
+          ),
+          `ADM_SLOT_CYCLES * ($sampled(
+              slot_bound[g]
+          ) + 3)
+      );
+
+    snapshot_bound_held :
+    assert property (@(posedge clk) disable iff (rst || rst_sampled)
+        owed[g] && !held[g] && event_age[g] >= `ADM_SLOT_CYCLES * (event_bound[g] + 4) + 1
+        |-> snapshot[g])
+    else
+      $error(
+          "sched: event of group %0d not in a snapshot after %0d cycles", g, $sampled(event_age[g])
+      );
+
+    // The walk reaches a waiting group before a second round ends
+    one_switch_per_wait :
+    assert property (@(posedge clk) disable iff (rst || rst_sampled) !second_switch[g])
+    else $error("sched: wait of group %0d spans two calendar switches", g);
+
+    position_in_window :
+    assert property (@(posedge clk) disable iff (rst || rst_sampled) calendar_window[g])
+    else $error("sched: calendar position of group %0d outside its window", g);
+  end
+
+  positions_used_once :
+  assert property (@(posedge clk) disable iff (rst || rst_sampled) calendar_permutation)
+  else $error("sched: calendar positions are not 0 to W - 1, each used once");
+
+  // Least slack seen against each bound, printed at the end of the run
+  int least_slots = 1 << 30;
+  int least_slots_group = -1;
+  int least_slots_seen = 0;
+  int least_slots_bound = 0;
+  int least_cycles = 1 << 30;
+  int least_cycles_group = -1;
+  int least_cycles_seen = 0;
+  int least_cycles_bound = 0;
+  int least_age = 1 << 30;
+  int least_age_group = -1;
+  int least_age_seen = 0;
+  int least_age_bound = 0;
+  int switched_waits = 0;
+  always_ff @(posedge clk) begin
+    if (!rst && !rst_sampled) begin
+      switched_waits <= switched_waits + $countones(waiting & crossed & ~wait_crossed);
+      for (int g = 0; g < GROUPS; g++) begin
+        if (waiting[g] && slot_bound[g] + 2 - others_now[g] < least_slots) begin
+          least_slots <= slot_bound[g] + 2 - others_now[g];
+          least_slots_group <= g;
+          least_slots_seen <= others_now[g];
+          least_slots_bound <= slot_bound[g] + 2;
+        end
+        if (waiting[g] && `ADM_SLOT_CYCLES * (slot_bound[g] + 3) - cycles_now[g] - 1 < least_cycles) begin
+          least_cycles <= `ADM_SLOT_CYCLES * (slot_bound[g] + 3) - cycles_now[g] - 1;
+          least_cycles_group <= g;
+          least_cycles_seen <= cycles_now[g] + 1;
+          least_cycles_bound <= `ADM_SLOT_CYCLES * (slot_bound[g] + 3);
+        end
+        if (snapshot[g] && owed[g]
+            && `ADM_SLOT_CYCLES * (event_bound[g] + 4) + 1 - event_age[g] < least_age) begin
+          least_age <= `ADM_SLOT_CYCLES * (event_bound[g] + 4) + 1 - event_age[g];
+          least_age_group <= g;
+          least_age_seen <= event_age[g];
+          least_age_bound <= `ADM_SLOT_CYCLES * (event_bound[g] + 4) + 1;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (least_slots_group >= 0) begin
+      $display("sched: closest wait to the bound: group %0d, %0d grants to others of %0d allowed",
+               least_slots_group, least_slots_seen, least_slots_bound);
+      $display("sched: closest wait to the bound: group %0d, %0d cycles of %0d allowed",
+               least_cycles_group, least_cycles_seen, least_cycles_bound);
+      $display("sched: waits across a calendar switch: %0d", switched_waits);
+    end
+    if (least_age_group >= 0) begin
+      $display(
+          "sched: closest event to the bound: group %0d, snapshot %0d cycles after, %0d allowed",
+          least_age_group, least_age_seen, least_age_bound);
+    end
   end
 
   // One grant per slot
@@ -211,10 +439,6 @@ module adm_sched_checker #(
 
     assert property (@(posedge clk) disable iff (rst || rst_sampled) !pending[g] && !set_now[g] |=> !pending[g])
     else $error("sched: pending bit of group %0d set without work", g);
-
-    assert property (@(posedge clk) disable iff (rst || rst_sampled)
-        uniform && waiting[g] |-> others[g] < COUNT_W'(LAUNCH_BOUND))
-    else $error("sched: group %0d waited past %0d grants at equal weights", g, LAUNCH_BOUND);
   end
 
   // Descriptor seven cycles after its grant
@@ -260,6 +484,7 @@ bind adm_sched adm_sched_checker #(
     .repend_valid(repend_valid),
     .repend_group(repend_group),
     .spec_open(spec_open),
+    .spec_group(spec_group),
     .spec_id(spec_id),
     .cfg_lookup_weight(cfg_lookup_weight),
     .load_valid(load_valid),
@@ -269,7 +494,9 @@ bind adm_sched adm_sched_checker #(
     .desc_spec(desc_spec),
     .desc_spec_id(desc_spec_id),
     .pending(pending_reg),
-    .weights(weight_flat),
     .build_place(u_calendar.placing),
-    .build_found(u_calendar.winner_valid_reg)
+    .build_found(u_calendar.winner_valid_reg),
+    .switch_valid(switch_valid),
+    .active_pos(active_pos_flat),
+    .active_count(active_count_flat)
 );

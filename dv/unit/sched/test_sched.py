@@ -470,6 +470,53 @@ async def test_speculation_with_pending_work(dut):
 
 
 @cocotb.test()
+async def test_speculation_outlives_plain_launch(dut):
+    """A speculation taken by a plain launch asks for nothing more until its commit.
+
+    The group had work pending at the grant, so that launch is plain, and it
+    takes the speculation all the same. The update then stays in flight long
+    after the snapshot. The group must not be granted again for it, and once
+    the tail commits, the commit is an event that must be granted within
+    6 (D + 3) cycles.
+    """
+    group = 3
+    bench = SchedBench(dut)
+    await bench.start()
+    bench.saturate([g for g in range(GROUPS) if g != group])
+    await bench.run(40 * SLOT)
+    bench.plan_event(bench.cycle + 1, group)
+    await bench.run(2)
+    bench.spec = {"group": group, "id": 5, "entry": 9, "price": 77, "qty": 3, "arrival": bench.cycle}
+    start = len(bench.grants)
+    for _ in range(GROUPS * SLOT * 2):
+        await bench.step()
+        if any(g == group for _, g, _ in bench.grants[start:]):
+            break
+    plain = [cycle for cycle, g, _ in bench.grants[start:] if g == group]
+    assert plain, f"group {group} not granted for its pending work"
+    await bench.run(DESC_DELAY + 1)
+    first_desc = [desc for cycle, desc in bench.descs if cycle == plain[0] + DESC_DELAY]
+    assert first_desc and first_desc[0]["spec"] == 0, "launch with work pending carried the overlay"
+
+    # Equal weights at 16 groups: D = min(W - w, ceil(2W / w) - 2) = 15
+    bound = SLOT * (min(GROUPS - 1, 2 * GROUPS - 2) + 3)
+    await bench.run(plain[0] + 3 * bound - bench.cycle)
+    again = [cycle for cycle, g, _ in bench.grants if g == group and cycle > plain[0]]
+    assert not again, f"group {group} granted again in {again[:1]} for a speculation its plain launch took"
+
+    # The tail commits
+    bench.spec = None
+    commit = bench.cycle + 1
+    bench.plan_event(commit, group)
+    await bench.run(bound + DESC_DELAY + 2)
+    again = [cycle for cycle, g, _ in bench.grants if g == group and cycle > plain[0]]
+    assert again and again[0] - (commit + 1) <= bound, \
+        f"commit of group {group} in {commit}, next grant {again[:1]}, bound {bound} cycles"
+    desc = [d for cycle, d in bench.descs if cycle == again[0] + DESC_DELAY]
+    assert desc and desc[0]["spec"] == 0
+
+
+@cocotb.test()
 async def test_speculation_closed_before_snapshot(dut):
     """A speculation that closes during the load leaves the launch unmarked."""
     bench = SchedBench(dut)
