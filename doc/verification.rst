@@ -74,11 +74,31 @@ ready or valid high in reset, reserved bits set).
    * - ``test_targets``
      - idle and saturated latency, weighted share, isolation, expiration
        count cut with unsent quotes (each prints a ``FIGURE:`` line)
+   * - ``test_service``
+     - the service bound at weights (8, 1, ..., 1), all groups saturated with
+       every head speculating, tails on time and late, each group's worst
+       wait in grants and cycles against its bound
+   * - ``test_weights``
+     - random and rewritten weights under traffic, late and bad tails, gaps
+       and stalls, every wait against the service bound (across calendar
+       switches too) and the weighted share over every 256-slot window
+   * - ``test_service_cases``
+     - at four groups, owed slots that must not pile up (weights 1, 2, 2, 2),
+       a head that ends a packet and opens no speculation, and a
+       configuration write inside a dropped launch
 
 The unit benches in ``dv/unit/`` cover the networks against the model, the
 store against a dictionary of the book, the scheduler's shares and grant
 rules, and the conflation rules against a small model of latest and sent
 values.
+
+The scheduler checker states the service bound of "Scheduling" as
+concurrent assertions at any size and any weights, from the weights of the
+calendar in force. It counts every wait of every group in grants to other
+groups and in cycles, restarts a wait when the group's own hold ends, and
+checks that every calendar in force places each group's positions inside
+their windows. Its ``final`` block prints the wait that came closest to each
+bound.
 
 Cover points
 ------------
