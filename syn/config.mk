@@ -49,11 +49,13 @@ export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(UNIT)),45)
 export PLACE_DENSITY ?= 0.60
 
 # Timing repair at both corners, with some hold margin so that routing does
-# not undo the hold repair after the clock tree
+# not undo the hold repair after the clock tree. In adm_conflate the detailed
+# routes to the write data pins of the register files take back more of it
+# than elsewhere, so that unit repairs with a larger margin.
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN ?= 15
+HOLD_SLACK_MARGIN.adm_conflate = 25
+export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN.$(UNIT)),15)
 export SETUP_SLACK_MARGIN ?= 0
-export POST_CTS_TCL = $(ADM_HOME)/syn/cts_hold.tcl
 
 # Per-corner slack, unrouted nets and router violations after the final
 # extraction, for the pass criteria of make pnr

@@ -15,6 +15,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Clock insertion per corner, earliest and latest register clock pin with the
+# macros included
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -corner $corner -digits 1
+  set latency [sta::redirect_string_end]
+  set early {}
+  set late {}
+  foreach {line min max} [regexp -all -inline -line {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency$} $latency] {
+    lappend early $min
+    lappend late $max
+  }
+  if { [llength $early] == 0 } {
+    puts $report "clock_latency $corner missing"
+  } else {
+    puts $report [format "clock_latency %s %.1f %.1f" $corner \
+      [tcl::mathfunc::min {*}$early] [tcl::mathfunc::max {*}$late]]
+  }
+}
+
 # Signal nets with two or more pins and no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
