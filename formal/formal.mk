@@ -6,17 +6,23 @@ FORMAL_TIMEOUT ?= 900
 
 # Longest first, so that two jobs finish close together
 FORMAL_PROOFS := \
-	sched.launch_bound \
-	sched.snapshot_bound \
+	sched.snapshot_bound_equal \
+	sched.launch_bound_equal \
+	sched.build_sweep_high \
+	sched.build_sweep_low \
 	conflate.pick_dirty \
 	conflate.one_pick \
 	conflate.axis_stable \
+	sched.build_start \
 	sched.pending_kept \
 	sched.pending_exact \
 	sched.grant_spacing \
-	sched.no_loading_grant
+	sched.no_loading_grant \
+	sched.switch_ready
 
 FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+FORMAL_SOURCES = $(wildcard formal/*.sby formal/*.sv formal/*.v) rtl/adm_defs.vh \
+  rtl/adm_sched.v rtl/adm_sched_calendar.v rtl/adm_sched_launcher.v rtl/adm_conflate.v
 
 .PHONY: formal formal-proofs
 
@@ -34,10 +40,9 @@ formal:
 
 formal-proofs: $(FORMAL_RESULTS)
 
-# Every proof is unbounded (abc pdr). A timeout, an error or an unknown
-# status is reported as it is and fails.
-$(FORMAL_DIR)/%.result: $(wildcard formal/*.sby formal/*.sv formal/*.v) rtl/adm_sched.v \
-  rtl/adm_sched_calendar.v rtl/adm_sched_launcher.v rtl/adm_conflate.v
+# Every sby proof is unbounded (abc pdr, or k-induction for build_start). A
+# timeout, an error or an unknown status is reported as it is and fails.
+$(FORMAL_DIR)/%.result: $(FORMAL_SOURCES)
 	@unit=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
 	work=$(FORMAL_DIR)/$${unit}_$$task; start=$$(date +%s); \
 	(cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$unit.sby $$task) \
@@ -48,3 +53,24 @@ $(FORMAL_DIR)/%.result: $(wildcard formal/*.sby formal/*.sv formal/*.v) rtl/adm_
 	if [ "$$status" = PASS ]; then result="PASS, proved unbounded"; else result=$${status:-ERROR}; fi; \
 	echo "$*: $$result ($${seconds} s)" > $@; \
 	test "$$status" = PASS
+
+# The builder against every weight vector, in two halves of 2048 vectors.
+# The harness fails unless its half is done within SWEEP_CYCLES.
+SWEEP_CYCLES = 160000
+sweep_first = $(if $(filter high,$1),2048,0)
+sweep_last = $(if $(filter high,$1),4096,2048)
+
+$(FORMAL_DIR)/sched.build_sweep_%.result: $(FORMAL_SOURCES)
+	@start=$$(date +%s); \
+	(cd formal && timeout $(FORMAL_TIMEOUT) yosys -q -p "\
+	  read_slang -I ../rtl ../rtl/adm_sched_calendar.v adm_sched_build_sweep.sv \
+	    --top adm_sched_build_sweep -G FIRST=$(call sweep_first,$*) \
+	    -G LAST=$(call sweep_last,$*) -G SWEEP_CYCLES=$(SWEEP_CYCLES); \
+	  prep -top adm_sched_build_sweep; flatten; chformal -lower; \
+	  sim -clock clk -n $$(( $(SWEEP_CYCLES) + 10 )) -assert -q") \
+	  > $(FORMAL_DIR)/sched.build_sweep_$*.log 2>&1; code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 0 ]; then result="PASS, every vector of the half"; \
+	elif [ $$code -eq 124 ]; then result=TIMEOUT; else result=FAIL; fi; \
+	echo "sched.build_sweep_$*: $$result ($${seconds} s)" > $@; \
+	test $$code -eq 0
