@@ -3,8 +3,10 @@
 
 A mutant is killed when its test fails on the mutated copy, by a check, a
 bound assertion or the testbench's cycle watchdog. A build error, a
-wall-clock timeout or a run that leaves no results is no kill. Each named test first runs on an unmutated
-copy, and a test that fails there kills nothing.
+wall-clock timeout or a run that leaves no results is no kill. Each named
+test first runs on an unmutated copy, and a test that fails there kills
+nothing. The run fails unless every survivor is proved equivalent or waived
+in survivors.tsv, with at most two waivers.
 """
 
 import argparse
@@ -71,13 +73,14 @@ def main():
     parser.add_argument("--table", default=os.path.join(REPO, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     parser.add_argument("--survivors", default=os.path.join(REPO, "dv", "mutants", "survivors.tsv"),
-                        help="survivors that are proved equivalent, waived or still open")
+                        help="survivors that are proved equivalent or waived")
     parser.add_argument("job", nargs="+", help="test jobs as for run_tests.py")
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
 
     jobs = {job.name: job for job in map(run_tests.parse_job, options.job)}
-    rows = [row for row in read_table(options.table) if not options.only or row["id"] in options.only]
+    table = read_table(options.table)
+    rows = [row for row in table if not options.only or row["id"] in options.only]
     if not rows:
         print(f"no mutants in {options.table}")
         return 1
@@ -126,39 +129,56 @@ def main():
             writer.writerow([row["id"], row["kind"], row["test"], result, note])
             print(f"{row['id']:6} {row['kind']:9} {row['test']:28} {result:12} {note}")
     print(", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
-    return judge(results, read_survivors(options.survivors))
+    return judge(results, read_survivors(options.survivors), [row["id"] for row in table])
 
 
 def read_survivors(path):
     known = {}
-    if os.path.exists(path):
-        with open(path, newline="") as handle:
-            for row in csv.DictReader(handle, delimiter="\t"):
-                known[row["id"]] = (row["disposition"], row["evidence"])
+    with open(path, newline="") as handle:
+        for row in csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE):
+            known[row["id"]] = (row["disposition"], row["evidence"])
     return known
 
 
-def judge(results, known):
-    # A survivor passes only with a recorded proof or waiver, at most two
-    # waivers count, and an open one is reported as a known issue. Anything
-    # that is neither killed nor survived fails.
+def judge(results, known, table_ids):
+    # A survivor passes only with a proof file or a written waiver, and at
+    # most two waivers count. A row that is neither killed nor survived
+    # fails, and so does a record that the run contradicts.
     problems = []
-    waived = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0}
+    for key in sorted(set(known) - set(table_ids)):
+        problems.append(f"{key}: in survivors.tsv but not in the table")
+    waivers = sorted(key for key, (disposition, _) in known.items() if disposition == "waived")
+    if len(waivers) > 2:
+        problems.append(f"{len(waivers)} waivers ({' '.join(waivers)}), at most 2 allowed")
     for row, result, _ in results:
+        key = row["id"]
+        disposition, evidence = known.get(key, ("", ""))
         if result == "killed":
-            continue
-        if result != "survived":
-            problems.append(f"{row['id']}: {result}")
-            continue
-        disposition, evidence = known.get(row["id"], ("", ""))
-        if disposition == "waived":
-            waived += 1
-        if disposition in ("proved", "waived", "open"):
-            print(f"{row['id']} survived, {disposition}: {evidence}")
+            counts["killed"] += 1
+            if disposition:
+                problems.append(f"{key}: killed, but recorded as {disposition}")
+        elif result != "survived":
+            problems.append(f"{key}: {result}")
+        elif disposition == "proved":
+            proof = os.path.join(os.path.dirname(os.path.abspath(__file__)), "eqy", key + ".eqy")
+            if os.path.exists(proof):
+                counts["proved"] += 1
+                print(f"{key} survived, proved: {evidence}")
+            else:
+                problems.append(f"{key}: recorded as proved, but eqy/{key}.eqy is missing")
+        elif disposition == "waived":
+            if evidence.strip():
+                counts["waived"] += 1
+                print(f"{key} survived, waived: {evidence}")
+            else:
+                problems.append(f"{key}: waived with no reason")
+        elif disposition:
+            problems.append(f"{key}: survived, {disposition}")
         else:
-            problems.append(f"{row['id']}: survived with no proof or waiver")
-    if waived > 2:
-        problems.append(f"{waived} waivers, at most 2 allowed")
+            problems.append(f"{key}: survived with no proof or waiver")
+    print(f"{counts['killed']} killed, {counts['proved']} proved, {counts['waived']} waived, "
+          f"{len(problems)} problems")
     for problem in problems:
         print(f"FAIL {problem}")
     return 1 if problems else 0

@@ -1,26 +1,39 @@
+# The lanes sit behind the row select held to the image rows, which
+# row_range.sby proves for the launch row counter, and the mutated default
+# serves only rows 6 and 7. Only registers and ports are matched, so each
+# partition is one register stage with the select in front of it, and the
+# tree's register arrays are matched by element. The fine optimization turns
+# the entry index products into constant slices, which the quick SAT step
+# then closes.
+# Relies on row_range.sby
+
 [gold]
-read_verilog -sv -I gold/rtl gold/rtl/adm_net_spread_lane.v gold/rtl/adm_net_tree.v
-prep -top adm_net_spread_lane
+read_verilog -sv -I gold/rtl gold/rtl/adm_net_spread_lane.v gold/rtl/adm_net_tree.v lanes_in_range.v
+prep -flatten -top adm_lanes_in_range
+opt_expr -fine
+wreduce
+peepopt
+opt -full
 
 [gate]
-read_verilog -sv -I gate/rtl gate/rtl/adm_net_spread_lane.v gate/rtl/adm_net_tree.v
-prep -top adm_net_spread_lane
+read_verilog -sv -I gate/rtl gate/rtl/adm_net_spread_lane.v gate/rtl/adm_net_tree.v lanes_in_range.v
+prep -flatten -top adm_lanes_in_range
+opt_expr -fine
+wreduce
+peepopt
+opt -full
 
-# Both quantity operands of the minimum stay inside one partition, because
-# the mutated default only meets a first operand of 0
 [match *]
-gold-nomatch second_qty_next
-gold-nomatch second_qty_reg
-gold-nomatch first_qty_reg
+nodefault
+gold-match *_reg
+gold-match *_reg?*
 
-# Registers and the minimum close in the quick SAT step. The 42-way operand
-# selects time out there and go to the word-level solver.
 [strategy sat]
 use sat
-depth 2
-timeout 10
+depth 1
+timeout 60
 
-[strategy smt]
+[strategy pdr]
 use sby
 depth 2
-engine smtbmc bitwuzla
+engine abc pdr
