@@ -196,3 +196,26 @@ async def write_cfg(env, model, board, group, count=None, genlim=None, weight=No
 
 def new_rng(seed):
     return random.Random(seed)
+
+
+# Service bound of the scheduler
+
+SLOT_CYCLES = 6
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def bound_within(weights, group):
+    """Other grants and cycles a waiting group can see within one calendar."""
+    total = sum(weights)
+    weight = weights[group]
+    d = min(total - weight, ceil_div(2 * total, weight) - 2)
+    return d + 2, SLOT_CYCLES * (d + 3)
+
+
+def bound_switch(old, new, group):
+    """The same for a wait in which the calendar changes from old to new."""
+    d = sum(old) // old[group] + ceil_div(sum(new), new[group]) - 2
+    return d + 2, SLOT_CYCLES * (d + 3)

@@ -5,7 +5,7 @@ import bisect
 import cocotb
 
 from tb import beats
-from tb.helpers import Feed, finish, full_book, new_rng, setup, write_cfg
+from tb.helpers import ceil_div, bound_within, bound_switch, Feed, finish, full_book, new_rng, setup, write_cfg
 
 WEIGHTS = [8] + [1] * 15
 RESET_WEIGHTS = [1] * 16
@@ -30,24 +30,6 @@ WARMUP_GRANTS = 48
 
 SHARE_WINDOW = 256
 SHARE_TOLERANCE = 2
-
-
-def ceil_div(a, b):
-    return -(-a // b)
-
-
-def bound_within(weights, group):
-    """Other grants and cycles a waiting group can see within one calendar."""
-    total = sum(weights)
-    weight = weights[group]
-    d = min(total - weight, ceil_div(2 * total, weight) - 2)
-    return d + 2, SLOT * (d + 3)
-
-
-def bound_switch(old, new, group):
-    """The same for a wait in which the calendar changes from old to new."""
-    d = sum(old) // old[group] + ceil_div(sum(new), new[group]) - 2
-    return d + 2, SLOT * (d + 3)
 
 
 def bound_warmup(group):

@@ -7,7 +7,7 @@ import cocotb
 
 from model.engine import LIVE
 from tb import beats
-from tb.helpers import Feed, check_status, finish, full_book, new_rng, setup, write_cfg
+from tb.helpers import bound_within, Feed, check_status, finish, full_book, new_rng, setup, write_cfg
 
 GROUPS = 4
 SLOT = 6
@@ -38,18 +38,6 @@ MIN_SWEEP_WAITS = 150
 
 OPEN_TAIL_DELAY = 300
 WRITE_OFFSETS = range(-1, 5)
-
-
-def ceil_div(a, b):
-    return -(-a // b)
-
-
-def bound_within(weights, group):
-    """Other grants and cycles a waiting group can see within one calendar."""
-    total = sum(weights)
-    weight = weights[group]
-    d = min(total - weight, ceil_div(2 * total, weight) - 2)
-    return d + 2, SLOT * (d + 3)
 
 
 def drift(rng, quote):
