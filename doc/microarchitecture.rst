@@ -297,7 +297,11 @@ cross-multiplied integers, so no division is needed.
 In every slot the launcher grants the first position from its pointer whose
 group is requesting and grantable, and moves the pointer past it. A position
 skipped because its group is loading is owed to that group, which is granted
-at its next requesting slot before the search from the pointer. A weight
+at its next requesting slot before the search from the pointer. The debt is
+one flag per group, cleared at any grant where its group is not requesting,
+so at most the held group and the loading group are owed after a calendar
+grant. That, and the window of each calendar position, give the service
+bound that the specification states under "Scheduling". A weight
 change rebuilds the calendar in a second buffer, a position every three
 cycles, and the launcher switches buffers at the first end of a round after
 the rebuild. A change made during a rebuild waits for that rebuild's switch
