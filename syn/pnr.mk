@@ -88,10 +88,10 @@ GATE_NETLIST := $(SYNTH_DIR)/$(TOP).v
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-# The whole of test_pricing takes over an hour on the netlist, so one test
-# of it runs by default (GATE_TEST_FILTER= runs them all)
+# The whole of test_pricing runs on the netlist, in about 20 minutes.
+# GATE_TEST_FILTER names a single case for a quicker run.
 GATE_TEST ?= test_pricing
-GATE_TEST_FILTER ?= test_path_rules
+GATE_TEST_FILTER ?=
 
 $(GATE_NETLIST):
 	$(MAKE) synth
