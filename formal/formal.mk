@@ -8,6 +8,9 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := \
 	sched.snapshot_bound_equal \
 	sched.launch_bound_equal \
+	sched.walk_fixed \
+	sched.walk_slots_bounded \
+	sched.walk_cover \
 	sched.build_sweep_high \
 	sched.build_sweep_low \
 	conflate.pick_dirty \
@@ -40,8 +43,13 @@ formal:
 
 formal-proofs: $(FORMAL_RESULTS)
 
-# Every sby proof is unbounded (abc pdr, or k-induction for build_start). A
-# timeout, an error or an unknown status is reported as it is and fails.
+# Every sby proof is unbounded (abc pdr, or k-induction) except those in
+# FORMAL_BOUNDED, whose result line gives the depth from the proof script,
+# and the cover runs, which pass only when every cover is reached. A timeout,
+# an error or an unknown status is reported as it is and fails.
+FORMAL_BOUNDED := sched.walk_slots_bounded
+FORMAL_COVERS := sched.walk_cover
+
 $(FORMAL_DIR)/%.result: $(FORMAL_SOURCES)
 	@unit=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
 	work=$(FORMAL_DIR)/$${unit}_$$task; start=$$(date +%s); \
@@ -50,7 +58,12 @@ $(FORMAL_DIR)/%.result: $(FORMAL_SOURCES)
 	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(cut -d' ' -f1 $$work/status 2>/dev/null); \
 	if [ $$code -eq 124 ]; then status=TIMEOUT; fi; \
-	if [ "$$status" = PASS ]; then result="PASS, proved unbounded"; else result=$${status:-ERROR}; fi; \
+	depth=$$(sed -n "s/^$$task: depth //p" formal/$$unit.sby); \
+	if [ -n "$(filter $*,$(FORMAL_BOUNDED))" ] && [ -z "$$depth" ]; then status=ERROR; fi; \
+	if [ "$$status" != PASS ]; then result=$${status:-ERROR}; \
+	elif [ -n "$(filter $*,$(FORMAL_BOUNDED))" ]; then result="PASS, bounded to depth $$depth"; \
+	elif [ -n "$(filter $*,$(FORMAL_COVERS))" ]; then result="PASS, every cover reached"; \
+	else result="PASS, proved unbounded"; fi; \
 	echo "$*: $$result ($${seconds} s)" > $@; \
 	test "$$status" = PASS
 
