@@ -169,3 +169,105 @@ Found in verification
        quotes.
      - ``test_stress.test_long_stalls``,
        ``test_targets.test_count_reduced_with_unsent``
+
+Release review
+--------------
+
+Before release the scheduling guarantee was widened from round robin at equal
+weights to a service bound for any weights, so the change was reviewed as
+the architecture was, by a reader who had not written it and who worked cases
+through the specification and the microarchitecture. The rows below also
+hold what the new checker and tests found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The scheduler checker's cycle bounds stopped for the rest of a run
+       once any weight left its reset value or any speculation opened, and
+       the proofs assumed equal weights and no speculation. Every test with
+       live traffic opens a speculation early, so no test or proof covered
+       the weighted scheduler that ships.
+     - high
+     - The specification states the bound for any weights, in grants to
+       other groups and in cycles, with owed slots, the calendar switch and
+       the group's own hold. The checker asserts it at any size from the
+       weights of the calendar in force, and the proofs leave the weights and
+       the speculation inputs free.
+     - scheduler checker (every test), ``test_service``, ``test_weights``,
+       ``make formal`` (the launcher walk on every calendar the builder
+       places, the builder for every weight vector, the bound itself only
+       to depth 32, see the README's known issues)
+   * - If an owed slot were kept while its group is idle, debts pile up. With
+       weights (1, 2, 2, 2) groups 1, 2 and 3 are each owed once, and group 0
+       then sees 9 other grants against a bound of 8. At 16 groups with
+       weights (1, 2, ..., 2), 14 groups can be owed at once.
+     - high
+     - The design keeps a debt as a flag and clears it when the group is
+       granted or is not requesting at a grant, so at most two groups are
+       owed. The specification now says so.
+     - ``test_service_cases.test_owed_slots_do_not_pile_up``, scheduler
+       checker
+   * - The specification counted every update in flight for a ``LIVE`` group
+       as a request, but a head that ends a packet holding a speculation, or
+       a head with a bad instrument, opens none. Group 2's head ends group
+       1's packet and its tail comes 400 cycles later, and the bound promised
+       a grant by cycle 109.
+     - medium
+     - The specification defines the request at the ports, by the heads that
+       open a speculation.
+     - ``test_service_cases.test_head_ending_packet_opens_nothing``
+   * - A configuration write taken by a speculative launch that the gate then
+       drops was not covered by the bound, and read literally its snapshot
+       reflected the write.
+     - medium
+     - The specification says a dropped launch's group requests again from
+       the seventeenth cycle after the grant and the wait starts there. The
+       test then showed that the design requests again even when the dropped
+       snapshot took no event, and the specification says that too.
+     - ``test_service_cases.test_dropped_launch_requests_again``,
+       ``test_service_cases.test_head_ending_packet_opens_nothing``
+   * - The weighted-share rule used the sum of all weights, so with only two
+       of four groups requesting each got 128 of 256 slots against 64.
+     - medium
+     - The two-sided share is stated only while every group requests and no
+       share is above one half. Otherwise the service bound holds.
+     - ``test_targets.test_weighted_share``, ``test_weights``
+   * - With weights (1, 1, 1, 6) group 3 had work pending and a speculation
+       open, was granted for the work, and then stayed without a grant for
+       33 cycles while its tail was outstanding, past its 24-cycle bound.
+     - medium
+     - The grant takes the speculation even though the launch cannot carry
+       it, as the microarchitecture intends, and the commit at the tail is a
+       new event. The specification now says that an update in flight
+       requests only until its group's next grant. A unit test first written
+       to the earlier wording expected a second grant and now checks the
+       stated rule.
+     - ``test_soak.test_soak``,
+       ``test_sched.test_speculation_outlives_plain_launch``
+   * - The minimum input delay (40 ps from the clock port) was below the
+       clock insertion delay, so hold repair added buffers on every input
+       bit, and 50 ps of uncertainty on hold added more on every short
+       register path. The units grew 1.3 to 2.5 times in layout.
+     - medium
+     - Port delays count from the clock pin of one of the unit's flops, which
+       stands for the neighbouring register on the same tree, with the
+       neighbour's clock-to-output and hold time. Hold has its own 25 ps
+       uncertainty, and the script that lifted the cap on hold buffers is
+       gone.
+     - ``make pnr`` (cells before and after in the README)
+   * - Mutants M21, M31 and M32 survived with no finished proof, so with the
+       two waivers five rows were neither killed nor proved, and
+       ``make mutants`` still passed.
+     - medium
+     - Each is proved equivalent from reset, M21 and M32 on all five spread
+       lanes with the launch row counter proved to stay on rows 0 to 5, M31
+       on the whole of ``adm_ingress``. Each new proof fails on a second,
+       behaviour-changing fault. ``make mutants`` fails on an open row or a
+       third waiver.
+     - ``make mutants``, ``dv/mutants/eqy/prove.py``
+
