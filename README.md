@@ -1,5 +1,7 @@
 # Adamite-IPE
 
+Release 1.0.
+
 Adamite-IPE is an implied price engine for Treasury futures calendar spreads.
 One instance serves 16 product groups, each with six expirations and the 15
 calendar spreads among them. It reads top-of-book updates on a 64-bit
@@ -29,7 +31,9 @@ checkers, and the reference flow is ASAP7 at 600 MHz.
   with commits merged and forwarded during the load.
 - Weighted scheduler: a calendar built by earliest deadline among released
   slots from the weights (1 to 8), one launch every six cycles, owed
-  positions for groups skipped while loading.
+  positions for groups skipped while loading, and a service bound for any
+  weights in grants to other groups and in cycles, asserted in every
+  simulation.
 - Pricing networks with all 450 paths of a group (generation 1 and 2) in six
   cycles, exact 34-bit sums with overflow rejection, tie-break by price, leg
   count and leg key.
@@ -66,8 +70,10 @@ The test command is
 
 which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`.
 `.ci/run` installs the Python packages (cocotb 2.1, cocotbext-axi,
-cocotb-coverage, pytest) and then runs it. `make synth` and `make pnr` run
-outside CI.
+cocotb-coverage, pytest) and then runs it. It took 1,384 s (`make ci` alone) on a clean
+clone here, within the half hour it aims at. `make synth`, `make pnr`,
+`make equiv` and `make gate-sim` run outside CI. `tools/README.rst` says
+which tool runs each step.
 
 ## Measured results
 
@@ -80,10 +86,18 @@ requirements' figures.
 | Saturated latency, 16 groups at equal weights, full input rate, m_axis ready | at most 160 cycles | 131 cycles worst, 71.9 mean, over 1,968 heads | `make test` (`test_targets.test_saturated_latency`) |
 | Weighted share, worst deviation over every 256-slot window | within 2 slots | 0.96 (8,1,...), 1.30 (7,1,7,3,7,3,1,5,7,7,1,...), 0.94 (1,...,1,2), 0.67 (8,2,1,...) | `make test` (`test_targets.test_weighted_share`) |
 | Isolation, gap storm, bad tails and rewrites on group 5 | other groups' quote sequences unchanged | 0 of 15 groups differ (4,556 disturbing packets); service 29 cycles alone, 33 disturbed | `make test` (`test_targets.test_isolation`) |
-| Line and branch coverage of `rtl/` | 90% each | 100% of 1,613 lines and 340 branches after 4 exclusions | `make coverage` |
+| Service bound at weights (8, 1, ..., 1), all groups saturated, every head speculating | group 0 at most 6 other grants and 42 cycles, the others 24 and 150 | group 0 worst 1 grant and 11 cycles, the others 21 grants and 131 cycles (2,286 waits); with tails 0 to 12 cycles late, 2 and 13, 7 and 43 (1,921 waits, 441 held launches) | `make test` (`test_service`) |
+| Service bound under random and rewritten weights, late and bad tails | every wait within its bound | closest: 53 of 56 grants and 322 of 342 cycles for a weight-1 group; 4,997 grants, 29 calendar changes | `make test` (`test_weights`) |
+| Owed slots at weights (1, 2, 2, 2), four groups | group 0 at most 8 other grants and 54 cycles | 6 grants and 36 cycles | `make test` (`test_service_cases`) |
+| Line and branch coverage of `rtl/` | 90% each | 100% of 1,623 lines and 340 branches after 4 exclusions (99.9% and 99.4% before) | `make coverage` |
 | Required cover points | all bins | all 17 bins hit | `make coverage` |
-| Formal proofs at four groups | | 9 properties proved unbounded (abc pdr) | `make formal` |
-| Mutants | 30 killed or proved, at most 2 waived | 16 killed, 9 proved equivalent, 2 waived, 3 open (see known issues) | `make mutants` |
+| Formal proofs at four groups | | 16 proofs pass: 12 unbounded (abc pdr or k-induction), including the launcher walk on every calendar the builder places; the builder checked for all 4,096 weight vectors; the service bound in grants searched to depth 32 only; one cover | `make formal` |
+| Mutants | 30 killed or proved, at most 2 waived | 16 killed, 12 proved equivalent, 2 waived | `make mutants` |
+
+The scheduler checker asserts the service bound of every wait of every group
+in every test, from the weights of the calendar in force. Over the whole of
+`make test` the closest waits were 14 of 17 grants at 16 equal weights and
+21 of 24 at weights (8, 1, ..., 1).
 
 Synthesis of the full design at the ASAP7 slow corner with the register-file
 macros (`make synth`) gives 170,083 cells, 42,259 flops and 28
@@ -102,56 +116,87 @@ any repair (ideal clocks, wires by fan-out).
 | `adm_ingress` | 7,585 | 1,904 | 0 | 136.9 |
 | `adm_qual` | 5,455 | 1,745 | 0 | 133.4 |
 
-The design is past 40,000 cells, so `make pnr` lays it out unit by unit from
-one config (`syn/config.mk`) and one SDC (`syn/adm.sdc`), with
-`adm_net_outright_lane` standing for the outright network. Every unit routes
-with no router DRC violation and positive setup and hold slack at both
-corners, and its routed netlist is proved equal to its RTL (`make pnr`,
-`make equiv`). The table gives the last run of each unit on the final RTL.
-Cells are the standard cells after layout, fill excluded.
+## Layout
 
-| Unit | Cells | Routed | Router DRC | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) | Routed netlist equal to RTL |
-|---|---|---|---|---|---|---|
-| `adm_qual` | 14,541 | yes | 0 | 87.7 / 76.5 | 623.4 / 13.7 | yes |
-| `adm_csr` | 23,318 | yes | 0 | 112.6 / 76.0 | 317.9 / 12.7 | yes |
-| `adm_ingress` | 11,979 | yes | 0 | 123.2 / 86.8 | 322.7 / 14.7 | yes |
-| `adm_sched` | 26,305 | yes | 0 | 60.7 / 83.4 | 606.8 / 13.6 | yes |
-| `adm_net_spread` | 82,588 | yes | 0 | 113.8 / 80.0 | 608.6 / 10.4 | yes |
-| `adm_net_outright_lane` | 52,550 | yes | 0 | 177.7 / 81.6 | 683.7 / 12.5 | yes |
-| `adm_store` | 47,298 | yes | 0 | 58.3 / 47.2 | 628.1 / 15.0 | yes |
-| `adm_conflate` | 48,325 | yes | 0 | 63.4 / 81.2 | 317.5 / 7.0 | yes |
+The block is laid out unit by unit. The whole engine is about 170,000 cells,
+far past the 40,000 cells at which a whole-block layout stops being
+practical, and the units talk to each other register to register, so each
+unit can be timed on its own. `make pnr` takes every unit through synthesis
+and the router from one config (`syn/config.mk`) and one SDC
+(`syn/adm.sdc`), with `adm_net_outright_lane` standing for the outright
+network, which is two copies of it. `make equiv` then proves each routed
+netlist equal to its RTL.
 
-The synthesized netlist leaves reset with every control output known when
-started from unknown values, and passes `test_pricing.test_path_rules`
-(`make gate-sim`).
+Every port of a unit faces a register of a neighbouring unit on the same
+clock tree. The SDC therefore counts the port delays from the clock pin of
+one of the unit's own flops, which stands for that register: the input
+minimum is the fastest clock-to-output of a flop (32 ps), the output minimum
+the negative of the largest hold time (-17 ps), and the maxima are the
+550 ps budget outside the unit. Hold has its own clock uncertainty (25 ps),
+because launch and capture share one edge and the period jitter of the
+50 ps setup figure drops out. Hold repair then adds buffers only on short
+paths, and the cap on hold buffers no longer needs to be lifted.
+
+The table gives the last run of each unit on the final RTL
+(`make pnr-<unit>` and `make equiv-<unit>`, the two steps that `make pnr`
+runs for each unit). Cells are standard cells, fill excluded. "Before" is
+the previous release candidate, with the input minimum at 40 ps from the
+clock port and 50 ps of uncertainty on hold. Every unit has every net
+routed, no router DRC violation, and its routed netlist proved equal to its
+RTL.
+
+| Unit | Cells before | Cells after synthesis | Cells after layout | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
+|---|---|---|---|---|---|
+| `adm_qual` | 14,541 | 5,597 | 9,018 | 131.1 / 33.3 | 627.0 / 14.7 |
+| `adm_csr` | 23,318 | 17,501 | 19,047 | 106.9 / 29.9 | 312.7 / 14.8 |
+| `adm_ingress` | 11,979 | 7,482 | 8,879 | 118.6 / 35.1 | 316.8 / 15.2 |
+| `adm_sched` | 26,305 | 17,979 | 20,202 | 124.5 / 24.8 | 605.8 / 13.7 |
+| `adm_net_spread` | 82,588 | 37,960 | 49,655 | 201.0 / 42.8 | 661.3 / 10.9 |
+| `adm_net_outright_lane` | 52,550 | 25,444 | 33,132 | 211.4 / 26.9 | 724.4 / 13.5 |
+| `adm_store` | 47,298 | 25,699 | 34,846 | 288.3 / 28.6 | 689.7 / 14.4 |
+| `adm_conflate` | 48,325 | 16,248 | 31,274 | 360.0 / 39.1 | 450.9 / 12.6 |
+
+The synthesized netlist of `make synth` leaves reset with every control
+output known when started from unknown values, and passes
+all nine cases of `test_pricing` in 1,059 s of simulation (`make gate-sim`).
 
 ## Known issues
 
+- The service bound for any weights is not proved unbounded, after two
+  attempts. At four groups the launcher is proved to follow the walk on
+  every calendar the builder can place, and the builder is checked for
+  every weight vector, but the step from the walk to *D* + 2 grants is the
+  counting argument of the specification, checked directly only to depth 32
+  (about five grant decisions). Waits across a calendar switch, the cycle
+  bound and the snapshot bound are not proved. The scheduler checker
+  asserts all of them in every simulation.
+- The property that no beat equal to the last value sent is sent again is
+  checked in simulation only (its proof did not finish).
+- The equivalence proofs of the proved mutants run by their own command
+  (`dv/mutants/eqy/prove.py`, about 22 minutes), not in `make mutants`, so a
+  change to a proved row's RTL must be followed by a rerun by hand.
 - The register-file macros of `adm_store` and `adm_conflate` are placed by
   `syn/macro_place.tcl`, which assumes the platform's M5 supply pairs repeat
   every 5.4 um from 0.3 um inside the core. A change of the power grid must
-  change that script too. Fast-corner hold on `adm_conflate` has only 7.0 ps
-  of margin.
-- The minimum input delay of `syn/adm.sdc` is below the clock insertion
-  delay, so hold repair adds about 135 ps of buffers per input bit and the
-  units grow 1.3 to 2.5 times in layout.
+  change that script too.
+- The port delays count from one flop of the unit, so they hold only if the
+  top balances the clock trees of all units at their registers, with what
+  is left inside the clock uncertainty. The 550 ps maxima are our own
+  budget, not the integrator's.
+- Hold repair still adds about 5,100 buffers to `adm_net_spread` and 3,200
+  to the outright lane, on short register-to-register paths that need
+  40 ps (uncertainty and repair margin) beyond the flop's clock-to-output.
 - `make synth` reports negative setup slack before repair on the adder stage
   of the outright lane (-58 ps) and in conflate (-42 ps). The tool's layout
   estimate meets the clock with 16 ps, and after layout the outright lane
-  meets it with 177.7 ps and conflate with 63.4 ps.
-- Mutants M21, M31 and M32 survive with no finished equivalence proof
-  (defaults and a reset value that no reachable state reads, reasons in
-  `dv/mutants/survivors.tsv`). With the two waivers (M06, M16) that is more
-  than the two waivers the requirements allow.
-- The formal proofs of the launch bound assume equal weights and no
-  speculation, and the property that no beat equal to the last value sent is
-  sent again is checked in simulation only (the proof did not finish).
-- On the gate-level netlist only `test_pricing.test_path_rules` runs; the
-  whole module exceeds the 3,000 s limit.
+  meets it with 211.4 ps and conflate with 360.0 ps.
 - A group is loading for seven cycles after its grant and a slot is six, so
   a group is never granted in two consecutive slots and a weight share above
   one half cannot be given.
+- The commit of a speculation that a launch carried is launched once more
+  (its quotes are unchanged), and a launch dropped at the gate is always
+  followed by one more launch of its group, so a late tail costs its group
+  one extra slot. A grant can also be decided on a speculation whose tail
+  was accepted one cycle earlier, which then launches with nothing new.
 - The service-time counter is 16 bits, so a service time of more than 65,535
   cycles is not measured correctly.
-- The port delays of `syn/adm.sdc` (550 ps maximum, 40 ps minimum input) are
-  our own budget, not the integrator's.
