@@ -207,15 +207,25 @@ def ceil_div(a, b):
     return -(-a // b)
 
 
-def bound_within(weights, group):
-    """Other grants and cycles a waiting group can see within one calendar."""
+def passed_within(weights, group):
+    """D, the other groups' positions the walk can pass within one calendar."""
     total = sum(weights)
     weight = weights[group]
-    d = min(total - weight, ceil_div(2 * total, weight) - 2)
+    return min(total - weight, ceil_div(2 * total, weight) - 2)
+
+
+def passed_switch(old, new, group):
+    """D for a wait in which the calendar changes from old to new."""
+    return sum(old) // old[group] + ceil_div(sum(new), new[group]) - 2
+
+
+def bound_within(weights, group):
+    """Other grants and cycles a waiting group can see within one calendar."""
+    d = passed_within(weights, group)
     return d + 2, SLOT_CYCLES * (d + 3)
 
 
 def bound_switch(old, new, group):
     """The same for a wait in which the calendar changes from old to new."""
-    d = sum(old) // old[group] + ceil_div(sum(new), new[group]) - 2
+    d = passed_switch(old, new, group)
     return d + 2, SLOT_CYCLES * (d + 3)

@@ -9,7 +9,8 @@ import cocotb
 
 from model.engine import LIVE
 from tb import beats
-from tb.helpers import Feed, check_status, fair_prices, finish, full_book, setup
+from tb.helpers import (Feed, check_status, fair_prices, finish, full_book, passed_switch,
+                        passed_within, setup)
 
 SLOT = 6
 LOADING = 7
@@ -22,16 +23,6 @@ SATURATED_GRANTS = 700
 REWRITE_SPACING = 1500
 
 BAD_TAILS = ("error", "duplicate", "tdest")
-
-
-# Service bound
-
-def within_bound(total, weight):
-    return min(total - weight, math.ceil(2 * total / weight) - 2)
-
-
-def switch_bound(old_total, old_weight, new_total, new_weight):
-    return old_total // old_weight + math.ceil(new_total / new_weight) - 2
 
 
 class Calendars:
@@ -96,11 +87,11 @@ class Calendars:
         the ports we take the largest D of every calendar that may be in force
         and every switch between two of them."""
         indices = self.candidates(first, last)
-        pairs = [(sum(self.versions[k][1]), self.versions[k][1][group]) for k in indices]
-        bound = max(within_bound(total, weight) for total, weight in pairs)
-        for a in range(len(pairs)):
-            for b in range(a + 1, len(pairs)):
-                bound = max(bound, switch_bound(*pairs[a], *pairs[b]))
+        weights = [self.versions[k][1] for k in indices]
+        bound = max(passed_within(version, group) for version in weights)
+        for a in range(len(weights)):
+            for b in range(a + 1, len(weights)):
+                bound = max(bound, passed_switch(weights[a], weights[b], group))
         return bound, len(indices) > 1
 
     def fixed(self, first, last):
