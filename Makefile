@@ -18,6 +18,7 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 	adm_qual adm_conflate adm_csr
 
+.PHONY: lint-risk elab-risk test-risk
 .PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
 	lint-checkers elab test test-verilator mutants synth tools-check clean
 
@@ -147,6 +148,41 @@ VERILATOR_TEST_JOBS := $(foreach test,$(TOP_TESTS),'$(test)|dv/tests/$(test).py|
 test-verilator: $(VERILATOR_BIN)
 	$(RUN_TESTS) --sim '$(abspath $(VERILATOR_BIN))' --error-re '^\[\d+\] %Error' --error-time-re '^\[(\d+)\] ' \
 	  --build $(VERILATOR_DIR)/run $(VERILATOR_TEST_JOBS)
+
+# The risk gate, a block of its own with its file lists and tests
+
+RISK_TOP := adm_risk_top
+RISK_RTL_F := rtl/adm_risk.f
+RISK_CHECKERS_F := rtl/checkers/risk_checkers.f
+RISK_GROUPS ?= 16
+RISK_SLOTS ?= 1024
+RISK_VERILATOR_LINT := verilator --lint-only -Wall --top-module $(RISK_TOP) $(LINT_WAIVERS)
+RISK_SLANG_LINT := slang --top $(RISK_TOP) --quiet -Werror
+
+lint-risk:
+	$(RISK_VERILATOR_LINT) -f $(RISK_RTL_F)
+	$(RISK_VERILATOR_LINT) +define+$(MACRO_DEFINE) $(MACRO_MODEL) -f $(RISK_RTL_F)
+	$(RISK_SLANG_LINT) -f $(RISK_RTL_F)
+	$(RISK_SLANG_LINT) +define+$(MACRO_DEFINE) $(MACRO_MODEL) -f $(RISK_RTL_F)
+	$(RISK_SLANG_LINT) -f $(RISK_RTL_F) -f $(RISK_CHECKERS_F)
+
+elab-risk:
+	$(ELAB_LINT) $(call elab_top,$(RISK_TOP)) $(call elab_files,$(RISK_RTL_F))
+	$(ELAB_LINT) $(call elab_top,$(RISK_TOP)) $(call elab_define,$(MACRO_DEFINE)) \
+	  $(call elab_trusted,$(MACRO_MODEL)) $(call elab_files,$(RISK_RTL_F))
+
+# Gate tests run at the product size unless RISK_SIZE.<module> names
+# other GROUPS and SLOTS. RISK_TESTS picks modules by name.
+RISK_ALL_TESTS := $(basename $(notdir $(wildcard dv/risk/tests/test_*.py)))
+RISK_TESTS ?= $(RISK_ALL_TESTS)
+risk_size = $(or $(RISK_SIZE.$(1)),$(RISK_GROUPS) $(RISK_SLOTS))
+risk_job = '$(1)|dv/risk/tests/$(1).py|$(RISK_TOP)|$(call seed_of,$(1))|$(call sim_param,GROUPS,$(word 1,$(call risk_size,$(1)))) $(call sim_param,SLOTS,$(word 2,$(call risk_size,$(1)))) $(ARGS.$(1))'
+RISK_TEST_JOBS := $(foreach test,$(RISK_TESTS),$(call risk_job,$(test))) \
+	$(if $(wildcard dv/risk/test_model.py),'test_risk_model|dv/risk/test_model.py|pytest|0')
+
+test-risk:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
+	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-risk $(RISK_TEST_JOBS)
 
 # Mutants: each row of the table on a copy of rtl/, against its named test
 
