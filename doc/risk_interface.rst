@@ -777,11 +777,13 @@ above 0xFFFFFF and a ``POS_SELECT`` write outside its range return
 
 Reading ``POS_LO``, ``BUY_LO`` or ``SELL_LO`` captures the whole value of
 the selected leg, and the matching ``_HI`` register returns the upper half
-of that capture. A position read returns the state after every transaction
+of that capture (0 before the first capture after reset). A read of
+``POS_ADJUST`` returns ``SLVERR``. A position read returns the state after every transaction
 decided before it, so it is exact once the gate is quiet.
 
 When a hardware set and a software write meet on ``CONTROL.KILL`` or a
-``STATUS`` bit at one edge, the bit ends set. A counter read in the cycle it
+``STATUS`` bit at one edge, the bit ends set. An error at the edge at which a
+write of ``KILL_ON_ERROR`` takes effect is judged by the old value. A counter read in the cycle it
 counts returns either value.
 
 Reset
