@@ -298,7 +298,8 @@ beat unchanged except for bits 31:27.
      - the report did not fit the slot's state (see "Reports")
    * - 29
      - overfill
-     - a FILL was larger than the slot's reservation
+     - a FILL that fits an ``OPEN`` or ``CLOSING`` slot was larger than
+       the slot's reservation before it (see "Reports")
    * - 30
      - saturated
      - a position saturated while the report was applied
@@ -530,7 +531,7 @@ Each group has a token bucket with a burst size (0 to 255 tokens) and a
 refill period (cycles, 0 to 65,535). A period of 0 turns the throttle off.
 A NEW or REPLACE that passes every other check takes one token and is
 rejected with ``THROTTLE`` when the bucket is empty. A write of the group's
-``THROTTLE`` register that takes effect at edge *W* fills the bucket to the
+``G_THROTTLE`` register that takes effect at edge *W* fills the bucket to the
 burst size at *W* and adds one token at every edge *W* + *k* × period
 (*k* ≥ 1). An order accepted at edge *E* sees every refill at an edge up
 to *E* and every token taken by orders accepted before it. A refill that
@@ -544,7 +545,9 @@ Kill
 The global kill is on while ``CONTROL.KILL`` is set or ``kill_in`` is high.
 Reset sets ``CONTROL.KILL``, and only software clears it. When
 ``CONTROL.KILL_ON_ERROR`` is set, every error (overfill, unexpected,
-saturation, by a report or an adjustment) also sets ``CONTROL.KILL``.
+saturation, by a report or an adjustment) also sets ``CONTROL.KILL`` at
+the edge given in "Acceptance order and timing", judged by the value of
+``KILL_ON_ERROR`` in force just before that edge.
 
 Acceptance order and timing
 ---------------------------
@@ -659,7 +662,7 @@ wrap, and are cleared only by reset.
      - ``REPORTS``
      - R
      - 0
-     - Reports applied
+     - Reports accepted, malformed ones included
    * - 0x01C
      - ``OVERFILLS``
      - R
@@ -771,9 +774,10 @@ wrap, and are cleared only by reset.
      - Reference packets dropped
 
 Group registers of groups ``GROUPS`` and above are not in the map. Bits
-outside a field read as 0 and are ignored on a write. A ``G_MAX_QTY`` write
-above 0xFFFFFF and a ``POS_SELECT`` write outside its range return
-``SLVERR``.
+outside a field read as 0 and are ignored on a write, with two exceptions
+that return ``SLVERR`` and change nothing: a ``G_MAX_QTY`` write above
+0xFFFFFF and a ``POS_SELECT`` write whose group or expiration is out of
+range. Writing ``STATUS`` bit 3 has no effect.
 
 Reading ``POS_LO``, ``BUY_LO`` or ``SELL_LO`` captures the whole value of
 the selected leg, and the matching ``_HI`` register returns the upper half
@@ -796,7 +800,11 @@ with no quotes. Orders, reports and adjustments accepted but not yet sent
 are lost, and so is a register write not yet answered. The gate cannot know
 what order entry still holds after a reset, so software loads the
 positions, the strategy cancels what it had open, and trading resumes once
-software clears the kill.
+software clears the kill. A slot that may have held an order before the
+reset must not be named by a NEW until the report that ends that order
+(an OUT or a done FILL, which arrives flagged unexpected) has left on
+``m_axis_exec``, because that report would otherwise release the new
+order's reservation.
 
 While ``rst`` is high every TREADY and TVALID of the gate, ``awready``,
 ``wready``, ``arready``, ``bvalid`` and ``rvalid`` are low, and ``irq`` is

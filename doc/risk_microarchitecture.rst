@@ -105,7 +105,16 @@ Prepare therefore computes *Y*'s results twice, for *X* taking effect and for
 ``decide_pass``. Reports and adjustments always take effect, so their
 ``decide_pass`` is 1.
 
-The slot unit's base record of *Y* at the start of prepare holds every
+The slot RAM returns the old word when a read meets a write at one edge.
+The base record of *Y* is therefore built from three sources: the RAM,
+which holds every transaction up to four ahead, the registered write of the
+one three ahead (its address compared in read, its data selected in fetch),
+and the one two ahead, whose record is the late select by ``decide_pass`` in
+the cycle *Y* is in fetch. The in-use bits, the reference valid bits and the
+reference group states are sampled at the edge of their RAM read (*E* + 1),
+so a record and its valid bit always belong to the same moment.
+
+So the slot unit's base record of *Y* at the start of prepare holds every
 transaction up to the one two ahead, including the one decided in the cycle
 *Y* was in fetch (its record is the late select by ``decide_pass``). In
 prepare, if *X* names the same slot, the two candidates are *X*'s records
@@ -113,6 +122,12 @@ after and without its effect, which *X*'s own prepare computed for both
 outcomes of its predecessor and which are chosen by that predecessor's
 registered pass. Otherwise both candidates are the base. The exposure unit
 does the same with *X*'s deltas on each of *Y*'s legs.
+
+The token buckets run three cycles behind acceptance. The check unit
+delays the throttle write by three cycles and runs the refill timers from
+the delayed write, so the bucket that an order's decide cycle reads holds
+exactly the state after its acceptance edge, and its take lands on the
+same edge as the delayed refill of the next acceptance edge.
 
 Arithmetic is placed so that prepare and decide each hold about one
 carry-propagate add. The position compare of a REPLACE folds the rise into
