@@ -587,6 +587,12 @@ The following distances fix what an order accepted at edge *E* sees.
    * - the error kill of an adjustment accepted at edge *J*
      - *J* + 5 ≤ *E*
 
+The counters and sticky ``STATUS`` bits of a transaction accepted at edge
+*X* change at edge *X* + 5, with its error kill, and ``irq`` follows them.
+``STATUS`` bit 3 follows ``kill_in`` at the distance of the table. Reset
+clears the ``kill_in`` synchronizer, so bit 3 reads 0 until ``kill_in`` has
+been sampled again.
+
 A position adjustment whose write takes effect at edge *H* + 1 is accepted
 at that edge, and neither stream is accepted there. Its write response comes
 after it has been applied. Register writes never meet an order on one state
