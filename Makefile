@@ -176,6 +176,10 @@ elab-risk:
 RISK_ALL_TESTS := $(basename $(notdir $(wildcard dv/risk/tests/test_*.py)))
 RISK_TESTS ?= $(RISK_ALL_TESTS)
 risk_size = $(or $(RISK_SIZE.$(1)),$(RISK_GROUPS) $(RISK_SLOTS))
+
+# The GROUP and SLOT_RANGE codes need field values past the instance, which
+# the product size cannot give
+RISK_SIZE.test_checks := 12 256
 risk_job = '$(1)|dv/risk/tests/$(1).py|$(RISK_TOP)|$(call seed_of,$(1))|$(call sim_param,GROUPS,$(word 1,$(call risk_size,$(1)))) $(call sim_param,SLOTS,$(word 2,$(call risk_size,$(1)))) $(ARGS.$(1))'
 RISK_TEST_JOBS := $(foreach test,$(RISK_TESTS),$(call risk_job,$(test))) \
 	$(if $(wildcard dv/risk/test_model.py),'test_risk_model|dv/risk/test_model.py|pytest|0')
