@@ -105,12 +105,12 @@ Prepare therefore computes *Y*'s results twice, for *X* taking effect and for
 ``decide_pass``. Reports and adjustments always take effect, so their
 ``decide_pass`` is 1.
 
-The slot RAM returns the old word when a read meets a write at one edge.
-The base record of *Y* is therefore built from three sources: the RAM,
-which holds every transaction up to four ahead, the registered write of the
-one three ahead (its address compared in read, its data selected in fetch),
-and the one two ahead, whose record is the late select by ``decide_pass`` in
-the cycle *Y* is in fetch. The in-use bits, the reference valid bits and the
+The slot unit writes a decided record into the RAM through a write
+register one cycle after decide, and the RAM returns the old word when a
+read meets a write at one edge. Fetch therefore collects, newest first, the
+record decided in the same cycle (the late select by ``decide_pass``), the
+one in the write register, and the one the RAM takes at the edge of the
+read, on top of the RAM data. The in-use bits, the reference valid bits and the
 reference group states are sampled at the edge of their RAM read (*E* + 1),
 so a record and its valid bit always belong to the same moment.
 
@@ -121,7 +121,10 @@ prepare, if *X* names the same slot, the two candidates are *X*'s records
 after and without its effect, which *X*'s own prepare computed for both
 outcomes of its predecessor and which are chosen by that predecessor's
 registered pass. Otherwise both candidates are the base. The exposure unit
-does the same with *X*'s deltas on each of *Y*'s legs.
+does the same with *X*'s deltas on each of *Y*'s legs. It reads the
+exposure flops of *Y*'s legs already in fetch and takes a leg that the
+transaction in decide writes at the end of that cycle from its write values
+instead, which keeps the 96-way read out of prepare.
 
 The token buckets run three cycles behind acceptance. The check unit
 delays the throttle write by three cycles and runs the refill timers from
