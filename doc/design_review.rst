@@ -271,3 +271,129 @@ hold what the new checker and tests found.
        third waiver.
      - ``make mutants``, ``dv/mutants/eqy/prove.py``
 
+
+Risk gate
+---------
+
+The gate's plan was reviewed before any of its RTL was written, by a reader
+who had not written it, in ordinary operation, at limits, errors and mode
+changes, and against the budgets (G1 to G5). Its specification and
+microarchitecture were then reviewed in the same way by another reader who
+had written neither, with the plan's fixes in place. Severity is high where
+a wrong order passes, a correct one is rejected, a message is lost, or a
+target cannot be met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - NEW 10 on slot 5, REPLACE to 20, a done FILL of 10 frees the slot,
+       then the late REPLACE_REJECTED lands on the reused slot and drops its
+       open quantity below what order entry holds.
+     - high
+     - An OUT or done FILL with a replace pending leaves the slot
+       ``CLOSING``, reserving nothing, until the one answer that order entry
+       always sends.
+     - ``test_flow.test_closing_slot``,
+       ``test_risk_model.test_done_fill_with_replace_pending_then_answer``,
+       slot checker (``CLOSING`` only with a replace pending)
+   * - With orders valid in every cycle the gate frees slot 20 many cycles
+       after the strategy saw its done fill, so the strategy's NEW on slot 20
+       is rejected as busy.
+     - high
+     - Reports reach the strategy through the gate, after they have taken
+       effect, and a slot may be reused once its release has left on
+       ``m_axis_exec``.
+     - ``test_flow.test_reuse_at_full_rate``
+   * - A REPLACE down, a price-only REPLACE or a CANCEL is rejected after the
+       long limit was lowered below the exposure, and a CANCEL of quantity 0
+       fails the format check under a kill.
+     - high
+     - The position check applies only to legs whose reservation rises, and
+       a CANCEL always passes.
+     - ``test_limits.test_lowered_limit``,
+       ``test_limits.test_replace_after_overfill``,
+       ``test_checks.test_cancel_under_kill``
+   * - After a reset slot 7 is free while order entry still holds its buy of
+       100. Its fill hits a free slot, the position never moves, and a NEW of
+       100 passes against a real worst case of 200.
+     - high
+     - Reset sets the global kill until software clears it, fills move
+       positions by their own instrument and side on any slot, a CANCEL
+       always passes, and software adjusts positions by signed amounts.
+     - ``test_reset.test_reset_in_mid_traffic``,
+       ``test_kill.test_reset_sets_kill``
+   * - Orders of 60 and 50 on one leg in consecutive cycles. Forwarding the
+       first one's new exposure into the second one's decide needs about
+       1.9 ns.
+     - medium
+     - Decisions are forwarded, not values. Prepare computes the position
+       check for both outcomes of the transaction ahead, and decide picks
+       one by that transaction's registered pass.
+     - ``test_limits.test_back_to_back_on_one_leg``,
+       ``test_targets.test_order_throughput``. The gate's synthesis has not
+       been run (known issue).
+   * - Two orders on one leg. Prepare reads the 96-entry exposure flops,
+       selects the delta of the transaction ahead and forms a sum of six or
+       seven operands with the compare, longer than the path that G5 already
+       found too slow.
+     - high
+     - The exposure flops of a transaction's legs are read in fetch, with a
+       leg that the transaction in decide writes taken from its write
+       values, so prepare starts from registers. A two-cycle prepare is the
+       fallback if the gate's synthesis shows a miss.
+     - Not measured yet: the gate's synthesis has not been run (known
+       issue).
+   * - A throttle write at edge *W* and refills at *W* + *k* × period are
+       defined at acceptance, but the buckets were read and written in
+       decide, three cycles later, so an order accepted just before a refill
+       takes its token and the one at the refill finds the bucket empty.
+     - high
+     - The check unit delays the throttle write by three cycles and runs the
+       refill timers from the delayed write.
+     - ``test_checks.test_throttle_edges``,
+       ``test_risk_model.test_throttle_refill_edges``
+   * - A NEW on slot 9 and a REPLACE of slot 9 three transactions later. The
+       REPLACE's RAM read meets the NEW's write at one edge, returns the old
+       word, and the REPLACE is rejected as not open. A reference valid bit
+       sampled in fetch pairs a new quote with an old price.
+     - medium
+     - Every decided record that the RAM has not taken is forwarded into the
+       base record, and in-use bits, reference valid bits and group states
+       are sampled at the edge of their RAM read.
+     - ``test_flow.test_report_and_order_on_one_slot``,
+       ``test_limits.test_full_rate_near_limits``,
+       ``test_reference.test_tail_plus_one``
+   * - A FILL of 10 on a free slot is an overfill by the flags table and only
+       unexpected by the report table.
+     - medium
+     - Only a FILL that fits an ``OPEN`` or ``CLOSING`` slot can be an
+       overfill.
+     - ``test_risk_model.test_unexpected_reports``, ``test_random``
+   * - An error accepted at 500 and a write of ``KILL_ON_ERROR`` taking
+       effect at 502. The specification did not say which value decides the
+       kill at 505.
+     - medium
+     - The value in force just before the kill's own edge decides.
+       Counters, sticky status bits and ``irq`` change at the same edge.
+     - ``test_risk_model.test_kill_on_error_judged_at_its_edge``,
+       ``test_risk_model.test_status_set_meets_clear``. No port-level test
+       of this race yet.
+   * - After a reset the strategy reuses slot 7 for a new NEW, and the OUT of
+       the order that slot 7 held before the reset fits the new record and
+       releases its reservation.
+     - medium
+     - The specification forbids a NEW on such a slot until the report that
+       ends the old order has left on ``m_axis_exec``.
+     - A rule for the strategy. ``test_reset.test_reset_in_mid_traffic``
+       follows it.
+   * - ``G_MAX_QTY`` above 0xFFFFFF was both ignored and refused, and reads
+       of ``POS_ADJUST``, writes of ``STATUS`` bit 3 and malformed reports in
+       ``REPORTS`` were not defined.
+     - low
+     - Each is stated once in the register section.
+     - ``test_risk_model`` register cases
