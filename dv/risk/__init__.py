@@ -1,0 +1,1 @@
+"""Testbench and reference model of the pre-trade risk gate."""
