@@ -1,0 +1,169 @@
+# Reset alone, in mid-traffic and with an access in the first cycle after it
+
+import cocotb
+
+from risk import beats
+from risk.beats import BUY, CANCEL, FILL, NEW, OUT, SELL
+from risk.env import cycles, open_env
+
+REASON_KILL = beats.REASON["KILL"]
+
+
+@cocotb.test(timeout_time=cycles(30000), timeout_unit="ns")
+async def test_reset_alone(dut):
+    env = await open_env(dut, seed=31, emulator=False, long=500, short=500, max_qty=99, band=7)
+    group = 6
+    for slot in range(4):
+        await env.send_order(NEW, slot, group, slot, BUY, 0, 10).wait()
+    await env.send_report(FILL, 0, group, 0, BUY, 4).wait()
+    await env.adjust(group, 3, -77)
+    await env.write_reg(beats.IRQ_ENABLE, 0x7)
+    await env.quiesce()
+
+    await env.reset(cycles=3)
+    await env.quiesce()
+    assert await env.read_reg(beats.ID, check=True) == 0x52534B31
+    await env.read_reg(beats.INFO, check=True)
+    await env.check_state()
+
+    # Killed after reset
+    handle = await env.send_order(NEW, 0, group, 0, BUY, 0, 10).wait()
+    assert handle.reason == REASON_KILL
+    await env.set_kill(False)
+    handle = await env.send_order(NEW, 0, group, 0, BUY, 0, 10).wait()
+    assert handle.reason == beats.REASON["MAX_QTY"]
+    await env.quiesce()
+    env.finish()
+
+
+@cocotb.test(timeout_time=cycles(60000), timeout_unit="ns")
+async def test_reset_in_mid_traffic(dut):
+    """Order entry keeps its orders through a reset of the gate. Its fills then
+    land on unknown slots, the strategy cancels what it had open, software
+    loads the positions while fills race the load, and orders are rejected
+    until the kill is cleared."""
+    env = await open_env(dut, seed=32, long=5000, short=5000)
+    rng = env.rng
+    emulator = env.emulator
+    emulator.policies = {"fill": 1, "rest": 3}
+    emulator.delay = (20, 200)
+    groups = [0, 1]
+    instruments = [0, 3, beats.spread(0, 3), beats.spread(2, 4)]
+    strategy = {}
+
+    def track(handle):
+        fields = handle.fields
+        if handle.port == "order" and fields.op == NEW and handle.result == "order":
+            strategy[fields.slot] = (fields.group, fields.instr, fields.side)
+
+    env.on_accept(track)
+    for slot in range(40):
+        env.send_order(NEW, slot, rng.choice(groups), rng.choice(instruments), rng.randint(0, 1), 100,
+                       rng.randint(5, 60), gap=rng.randint(0, 3))
+    await env.wait_cycles(400)
+
+    # Traffic in both directions
+    for slot in range(40, 60):
+        env.send_order(NEW, slot, rng.choice(groups), rng.choice(instruments), rng.randint(0, 1), 100, 10)
+    for entry in emulator.live_orders()[:6]:
+        emulator.fill(entry, 1)
+    await env.wait_cycles(3)
+    assert env.pending_orders() and env.pending_reports(), "no traffic queued at the reset"
+    loaded = {(group, exp): env.model.position(group, exp, env.edge)[0]
+              for group in groups for exp in range(beats.EXPIRATIONS)}
+    open_before = dict(strategy)
+    lost_before = env.scoreboard.lost
+    await env.reset(cycles=5)
+    assert env.scoreboard.lost > lost_before, "nothing was in flight at the reset"
+    strategy.clear()
+
+    # Kill rejects and cancels
+    kill_checked = []
+    for slot, (group, instr, side) in sorted(open_before.items()):
+        kill_checked.append(env.send_order(NEW, 900 + slot % 100, group, instr, side, 100, 1))
+        env.send_order(CANCEL, slot, group, instr, side, 0, 0)
+
+    # Position load racing fills
+    async def load():
+        for (group, exp), position in loaded.items():
+            if position:
+                await env.adjust(group, exp, position)
+
+    loading = cocotb.start_soon(load())
+    while not loading.done():
+        for entry in emulator.live_orders():
+            if entry.leaves > 1 and rng.random() < 0.3:
+                emulator.fill(entry, 1)
+        await env.wait_cycles(rng.randint(2, 8))
+    await loading
+    await env.quiesce()
+    assert all(handle.reason == REASON_KILL for handle in kill_checked)
+    await env.check_state(groups=groups)
+
+    # Limits loaded, kill cleared
+    await env.open_gate(groups=groups, long=5000, short=5000)
+    fresh = [env.send_order(NEW, slot, 0, 0, SELL, 100, 5) for slot in range(100, 110)]
+    await env.quiesce()
+    assert all(handle.result == "order" for handle in fresh)
+    unexpected = await env.read_reg(beats.UNEXPECTED, check=True)
+    assert unexpected > 0, "no report landed on an unknown slot"
+    await env.check_state(groups=groups)
+    env.finish()
+
+
+@cocotb.test(timeout_time=cycles(40000), timeout_unit="ns")
+async def test_first_cycle_after_reset(dut):
+    env = await open_env(dut, seed=33, emulator=False)
+    group = 2
+
+    async def offer_all(end, ports):
+        handles = {}
+        if "order" in ports:
+            handles["order"] = env.send_order(CANCEL, 17, group, 0, BUY, 0, 0, at=end)
+        if "exec" in ports:
+            handles["exec"] = env.send_report(OUT, 17, group, 4, SELL, at=end)
+        if "ref" in ports:
+            handles["ref"] = env.send_ref_beat(beats.ref_head(1, BUY, 50, 3, True), 0, group, at=end)
+            env.send_ref_beat(beats.ref_tail(env.next_seq(group), True, True), 1, group)
+        if "write" in ports:
+            handles["write"] = cocotb.start_soon(env.access_raw(write=(beats.IRQ_ENABLE, 0x5), at=end))
+        if "read" in ports:
+            handles["read"] = cocotb.start_soon(env.access_raw(read=beats.ID, at=end))
+        return handles
+
+    port_sets = [("order", "exec", "ref", "write", "read"), ("order",), ("exec",), ("ref",), ("write",),
+                 ("read",), ("order", "exec")]
+    for ports in port_sets:
+        end = env.begin_reset(cycles=4)
+        handles = await offer_all(end, ports)
+        await env.wait_edge(end + 40)
+        taken = {}
+        for port, handle in handles.items():
+            if port in ("order", "exec"):
+                await handle.wait()
+                assert handle.accepted and not handle.lost
+                taken[port] = handle.edge
+            elif port == "ref":
+                taken[port] = handle.edge
+            else:
+                bresp, rdata, rresp, edges = await handle
+                if port == "write":
+                    assert bresp == beats.RESP_OKAY
+                    taken[port] = max(edges["aw"], edges["w"])
+                else:
+                    assert rresp == beats.RESP_OKAY and rdata == 0x52534B31, f"ID read {rdata:#x}"
+                    taken[port] = edges["ar"]
+        env.log.info("reset ending at edge %d, first handshakes %s", end, taken)
+        assert taken.get("ref", end) == end, "the reference feed was not ready in the first cycle"
+        if len(ports) == 1:
+            assert taken[ports[0]] == end, f"{ports[0]} taken {taken[ports[0]] - end} edges late"
+        await env.quiesce()
+        await env.check_state(groups=[group])
+
+    # First order sees the kill
+    end = env.begin_reset(cycles=2)
+    handle = env.send_order(NEW, 3, group, 1, BUY, 0, 1, at=end)
+    await handle.wait()
+    assert handle.reason == REASON_KILL
+    await env.quiesce()
+    env.finish()
