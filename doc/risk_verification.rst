@@ -1,0 +1,180 @@
+Risk gate verification
+======================
+
+We verify the risk gate at the top level (``adm_risk_top``) against one
+transaction-level reference model. The model and every test were written
+from the Adamite-IPE risk gate interface specification without reading the
+RTL, and the bound checkers of ``rtl/checkers/risk_checkers.f`` run in every
+simulation. Expected beats and register values come only from the model.
+
+Reference model
+---------------
+
+``dv/risk/model.py`` keeps the slots, the exposure of every leg, the
+configuration, the token buckets, the counters and the reference book of
+every group. The testbench numbers the rising clock edges and calls the
+model once per event with the edge at which it happened. At one edge the
+calls come in this order: register writes, reference beats, ``kill_in``
+samples, and then the one order or report taken there. The model applies the
+distances of the specification's "Acceptance order and timing" table itself,
+so a register write whose later AW or W handshake is at edge *H* is seen by
+an order at *H* + 1 and not by one at *H*. ``dv/risk/test_model.py`` checks
+the model on worked cases with pytest.
+
+Testbench
+---------
+
+``dv/risk/env.py`` holds the environment (``RiskEnv``). The clock runs at a
+10 ns period. Inputs are driven just after a rising edge and every port is
+sampled at the falling edge, so a transfer sampled there is counted at the
+edge that follows. ``s_axis_order``, ``s_axis_exec`` and ``s_axis_ref`` are
+driven beat by beat with optional idle gaps and an earliest edge, so a test
+can offer an order and a report in one cycle or a given number of cycles
+apart. A beat stays offered through a reset of the gate, because the
+strategy and order entry are not reset with it. ``s_axil`` is driven by the
+cocotbext-axi ``AxiLiteMaster``, and for accesses that must start at an
+exact edge the environment drives the channels itself. ``kill_in`` changes
+only just after an edge, and the first edge that samples the new level is
+passed to the model.
+
+The monitors also check the port rules below at every edge. A broken rule
+fails the test at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - How it is judged
+   * - Output beat held while stalled
+     - On ``m_axis_order``, ``m_axis_reject`` and ``m_axis_exec``, a beat
+       with TVALID high and TREADY low must be offered unchanged at the next
+       edge, and its data must be known.
+   * - Nothing accepted in reset
+     - While ``rst`` is high, every TREADY and TVALID of the gate,
+       ``awready``, ``wready``, ``arready``, ``bvalid``, ``rvalid`` and
+       ``irq`` must be low.
+   * - Reference feed never stalled
+     - ``s_axis_ref_tready`` must be high whenever ``rst`` is low.
+   * - One transaction per edge
+     - An order and a report never both complete at one edge, and neither
+       completes at the edge where a position adjustment is accepted.
+   * - Alternation
+     - When both streams are valid, the one taken must be the one that was
+       not taken at the last handshake of either stream. After reset the
+       order goes first. We judge this only for the first handshake after a
+       reset and after every master TREADY has been high for 24 edges, since
+       only then can the ports show that both streams could be taken.
+   * - Write responses
+     - Every ``bresp`` must equal the model's answer to the write.
+
+Scoreboard
+----------
+
+``dv/risk/scoreboard.py`` keeps one queue of expected beats per master
+port. When an order is taken, the model's result goes to the queue of
+``m_axis_order`` or ``m_axis_reject``, and a report's expected beat, flags
+included, goes to that of ``m_axis_exec``. Every beat that leaves is compared
+in full with the head of its queue. A mismatch names the stimulus and its
+acceptance edge, the expected beat and the observed beat, each decoded, and
+says so when the gate chose the other port for the order. A reset empties the
+queues, as beats accepted but not yet sent are lost.
+
+At quiescence ``check_state`` reads over ``s_axil`` the position, open buy
+and open sell quantity of every group and expiration, every counter, the
+configuration, ``CONTROL``, ``STATUS`` and ``IRQ_ENABLE``, and compares them
+and the ``irq`` pin with the model. ``finish`` fails a test that still
+expects beats or broke a port rule.
+
+The scoreboard also records the latency of every order as the edge at which
+TVALID of its output beat was first sampled high, less its handshake edge.
+
+Order-entry emulator
+--------------------
+
+``dv/risk/emulator.py`` plays order entry behind the gate. It takes every
+beat that leaves on ``m_axis_order`` and answers on ``s_axis_exec`` after a
+random delay. A NEW is filled in parts and ended by a done fill, expires with
+an OUT, or rests until it is cancelled. A REPLACE gets exactly one REPLACED
+or REPLACE_REJECTED, also when the order has ended meanwhile, and a CANCEL of
+a live order gets one OUT. Fills that arrive while a replace is pending lower
+the requested quantity as well, as the specification has it. The emulator
+keeps its orders through a reset of the gate, so their fills then land on
+unknown slots.
+
+On request, or at a set rate per answer, it injects errors: an overfill, a
+report on a free slot, a report whose instrument, side or group differs from
+the order's, a replace answer with no replace pending, and a malformed
+report.
+
+Test modules
+------------
+
+Every test has a watchdog in simulated time, so a hang fails in a few
+seconds of wall-clock time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``test_flow``
+     - replaces up and down with fills in between and each answer, a done
+       fill and an OUT with a replace pending (slot closing, fills and stale
+       answers on it, reuse after the answer), every slot reused the moment
+       its release leaves ``m_axis_exec`` with orders offered in every cycle,
+       and a report and an order on one slot in the same cycle and one or two
+       cycles apart
+   * - ``test_stalls``
+     - a stalled ``m_axis_reject`` stopping orders while reports flow, a
+       stalled ``m_axis_exec`` stopping reports while orders flow, random
+       backpressure on every master port with the emulator answering
+   * - ``test_reset``
+     - reset alone, reset in mid-traffic with open orders followed by fills
+       on unknown slots, cancels, a position load racing fills and orders
+       rejected until the kill is cleared, and a transfer on every port in
+       the first cycle after a reset
+   * - ``test_random``
+     - four fixed seeds of 20,000 cycles with orders biased to ten slots and
+       a few legs, the emulator answering with errors injected, reference
+       updates with gaps, errors and snapshots, register writes,
+       adjustments, ``kill_in`` pulses and backpressure, then
+       ``check_state``; the fourth seed drives a position to its minimum
+   * - ``test_targets``
+     - worst latency over many orders, one order per cycle with
+       ``s_axis_exec`` idle including back-to-back orders on one leg where
+       the second fits only if the first was rejected, and at least one
+       order every two cycles with ``s_axis_exec`` valid in every cycle
+   * - ``test_checks``
+     - every reject reason at its boundary and the check order, at 12 groups
+       and 256 slots
+   * - ``test_limits``
+     - lowered limits, replaces after an overfill, back-to-back orders on one
+       leg, shared legs of spreads and outrights
+   * - ``test_kill``
+     - each kill source and the first order that sees it
+   * - ``test_reference``
+     - reference group states, gaps, snapshots, framing and the distance
+       from a tail to the first order that sees it
+
+The stall tests pass when no order is taken in the last 200 of 400 stalled
+cycles of ``m_axis_reject`` and reports are taken in at least half of them,
+and the same with the ports swapped for ``m_axis_exec``. The target tests
+assert the figures of the specification's "Performance" table, and each
+prints a line starting with ``FIGURE`` with the measured value. The README
+gives these figures.
+
+Running the tests
+-----------------
+
+``make test-risk`` runs every module at the product size (16 groups, 1,024
+slots) and the model's pytest cases. ``RISK_TESTS`` picks modules by name and
+``BUILD`` names the output folder, for example::
+
+   make test-risk RISK_TESTS="test_flow test_reset" BUILD=build/mine
+
+A module runs at another size through a ``RISK_SIZE.<module>`` line in the
+Makefile, and from a random initial state through an ``ARGS.<module>`` line
+that calls ``sim_random_init``. ``test_reset`` also runs from a random
+initial state. Each module writes its log and ``results.xml`` to its own folder
+under the build folder. The simulator and its options are described in
+``tools/README.rst``.
