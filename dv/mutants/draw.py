@@ -8,6 +8,7 @@ table and only adds new ones.
 
 import argparse
 import csv
+import fnmatch
 import glob
 import hashlib
 import os
@@ -20,7 +21,21 @@ import tempfile
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 COLUMNS = ["id", "file", "line", "old", "new", "kind", "test"]
 
-EXCLUDED = {"adm_top.v", "adm_ram_1r1w.v"}
+# Each block draws from its own files, leaving out its top and wrappers
+BLOCKS = {
+    "engine": {
+        "prefix": "M",
+        "include": "adm_*.v",
+        "skip": "adm_risk_*.v",
+        "excluded": {"adm_top.v", "adm_ram_1r1w.v"},
+    },
+    "risk": {
+        "prefix": "R",
+        "include": "adm_risk_*.v",
+        "skip": None,
+        "excluded": {"adm_risk_top.v", "adm_risk_ram.v", "adm_risk_sync.v"},
+    },
+}
 
 # Lines that only declare or frame
 SKIP_RE = re.compile(
@@ -52,6 +67,18 @@ UNIT_TESTS = {
     "csr": "test_registers",
 }
 DEFAULT_TEST = "test_random"
+
+# The gate's units and the module of its tests aimed at each
+RISK_UNIT_TESTS = {
+    "intake": "test_stalls",
+    "egress": "test_stalls",
+    "fifo": "test_stalls",
+    "ref": "test_reference",
+    "slots": "test_flow",
+    "exposure": "test_limits",
+    "check": "test_checks",
+    "csr": "test_kill",
+}
 
 
 def strip_comment(text):
@@ -125,11 +152,13 @@ def pick_fault(code, seed):
     return rng.choice([new for each, new in choices if each == kind])
 
 
-def candidates(rtl_dir):
+def candidates(rtl_dir, block):
     lines = {"control": [], "datapath": []}
-    for path in sorted(glob.glob(os.path.join(rtl_dir, "adm_*.v"))):
+    for path in sorted(glob.glob(os.path.join(rtl_dir, block["include"]))):
         name = os.path.basename(path)
-        if name in EXCLUDED:
+        if name in block["excluded"]:
+            continue
+        if block["skip"] and fnmatch.fnmatch(name, block["skip"]):
             continue
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
@@ -154,6 +183,9 @@ def shuffle(items, seed, scratch):
 
 
 def test_for(file_name):
+    if file_name.startswith("adm_risk_"):
+        unit = file_name[len("adm_risk_"):-len(".v")]
+        return RISK_UNIT_TESTS.get(unit, DEFAULT_TEST)
     unit = file_name[len("adm_"):-len(".v")].split("_")[0]
     benches = sorted(glob.glob(os.path.join(REPO, "dv", "unit", unit, "test_*.py")))
     if benches:
@@ -179,6 +211,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rtl", default=os.path.join(REPO, "rtl"))
     parser.add_argument("--table", default=os.path.join(REPO, "dv", "mutants", "mutants.tsv"))
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2027)
     parser.add_argument("--dry-run", action="store_true", help="print the new rows only")
@@ -187,7 +220,8 @@ def main():
     rows = read_table(options.table)
     taken = {(row["file"], row["old"].strip()) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
-    pool = candidates(options.rtl)
+    block = BLOCKS[options.block]
+    pool = candidates(options.rtl, block)
 
     added = []
     with tempfile.TemporaryDirectory() as scratch:
@@ -205,7 +239,7 @@ def main():
                     continue
                 new = pick_fault(code, f"{options.seed}:{place}")
                 added.append({
-                    "id": f"M{next_id:02d}",
+                    "id": f"{block['prefix']}{next_id:02d}",
                     "file": f"rtl/{name}",
                     "line": number,
                     "old": code.strip(),
