@@ -18,7 +18,7 @@ MUTANT_TABLE ?= dv/mutants/mutants.tsv
 UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 	adm_qual adm_conflate adm_csr
 
-.PHONY: lint-risk elab-risk test-risk
+.PHONY: lint-risk elab-risk test-risk mutants-risk
 .PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
 	lint-checkers elab test test-verilator mutants synth tools-check clean
 
@@ -199,6 +199,16 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants --table $(MUTANT_TABLE) \
 	  $(TEST_JOBS)
+
+# The gate's mutants, each on a copy of rtl/ against its named gate test
+
+RISK_MUTANT_TABLE ?= dv/mutants/risk_mutants.tsv
+RISK_SURVIVORS := dv/mutants/risk_survivors.tsv
+
+mutants-risk:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
+	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants-risk --table $(RISK_MUTANT_TABLE) \
+	  --survivors $(RISK_SURVIVORS) $(RISK_TEST_JOBS)
 
 # Full-size synthesis at the ASAP7 slow corner with the register file macros
 
