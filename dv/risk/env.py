@@ -23,6 +23,10 @@ SETTLED_READY = 24
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
 
+# Called with every new environment, so that a monitor such as the cover
+# points can add its hooks without the tests setting it up
+observers = []
+
 
 def cycles(count):
     """Simulated time of a number of clock cycles, for cocotb.test's timeout."""
@@ -243,6 +247,8 @@ class RiskEnv:
 
         self.axil = None
         self.select_lock = Lock()
+        for observer in observers:
+            observer(self)
 
     # Start and reset
 
@@ -546,6 +552,11 @@ class RiskEnv:
 
     def latencies(self):
         return list(self.scoreboard.latencies)
+
+    @property
+    def sample(self):
+        """Port values sampled for the edge being handled."""
+        return self._sample
 
     # Clock loop
 
