@@ -163,6 +163,57 @@ assert the figures of the specification's "Performance" table, and each
 prints a line starting with ``FIGURE`` with the measured value. The README
 gives these figures.
 
+Coverage
+--------
+
+``make coverage-risk`` builds an instrumented Verilator model of
+``adm_risk_top`` for each size that the modules run at (16 groups and 1,024
+slots, and 12 groups and 256 slots for ``test_checks``), runs every module on
+it and merges the line and branch counts of ``rtl/adm_risk_*.v``. The target
+fails below 90% of lines or of branches, when a module fails or leaves no
+data, and when a bin of the table below is missed. The lines and arms left
+out, each with its reason, are listed in ``dv/coverage/risk_exclusions.txt``.
+``test_coverage`` holds the cases that the other modules do not reach: reads
+of ``POS_SELECT`` and of every hole in the register map, and old tails and
+stale snapshot starts on a ``LIVE`` and on a ``SYNC`` group.
+
+The cover points live in ``dv/risk/cover.py``. In a coverage run they are
+attached to every environment and sampled from its monitors, from the model's
+state at acceptance and from the master beats that matched the scoreboard.
+They only read, so a test behaves the same with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+   * - ``risk.reject_reason``
+     - every reject reason from 1 to 17 on ``m_axis_reject``
+   * - ``risk.report_flag``
+     - release, unexpected, overfill, saturated and malformed on
+       ``m_axis_exec``
+   * - ``risk.report_on_state``
+     - each report type on a ``FREE``, an ``OPEN`` and a ``CLOSING`` slot, as
+       the slot stood before the report (malformed reports are not sampled)
+   * - ``risk.same_slot_close``
+     - an order then a report, and a report then an order, on one slot and
+       accepted one, two and three edges apart (orders past the format
+       checks), which are the three decisions that fetch forwards
+   * - ``risk.both_streams_valid``
+     - the order taken and the report taken at an edge where both streams
+       are valid
+   * - ``risk.stall_full``
+     - each master port stalled while its FIFO is full, which we take as
+       eight beats of that port outstanding with the newest accepted at
+       least six edges earlier
+   * - ``risk.refill_at_order``
+     - a token refill at the acceptance edge of an order that reaches the
+       throttle, and one at the edge after it
+   * - ``risk.kill_source``
+     - a ``KILL`` reject while ``CONTROL.KILL`` was set by a write, left set
+       by reset or set by an error, or while ``kill_in`` is high, and a
+       ``GROUP_KILL`` reject
+
 Running the tests
 -----------------
 

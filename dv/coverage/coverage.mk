@@ -69,3 +69,67 @@ coverage: $(foreach size,$(COVERAGE_SIZES),$(call coverage_bin,$(size)))
 	  --exclusions $(COVERAGE_EXCLUSIONS) --target $(COVERAGE_TARGET) \
 	  --holes $(COVERAGE_DIR)/holes.txt --cover $(COVERAGE_DIR)/run*/*/cover_points.json || status=1; \
 	test $$status -eq 0 || { echo "coverage FAIL: see the failed tests, missing files or report above"; exit 1; }
+
+# The risk gate, on its own instrumented models of adm_risk_top. A module
+# runs at its RISK_SIZE.<module> groups and slots, so one model is built per
+# size in use (16x1024, and 12x256 for test_checks). The random start state
+# is a trial mode of the simulator and does not run here.
+
+RISK_COVERAGE_DIR := $(BUILD)/coverage-risk
+RISK_COVERAGE_EXCLUSIONS := dv/coverage/risk_exclusions.txt
+RISK_COVERAGE_SOURCES := $(shell cat $(RISK_RTL_F) $(RISK_CHECKERS_F) 2>/dev/null | grep -v "^+") \
+	$(wildcard rtl/*.vh)
+
+risk_size_name = $(word 1,$(call risk_size,$(1)))x$(word 2,$(call risk_size,$(1)))
+RISK_COVERAGE_SIZES := $(sort $(foreach test,$(RISK_TESTS),$(call risk_size_name,$(test))))
+RISK_COVERAGE_TESTS = $(foreach test,$(RISK_TESTS),$(if $(filter $(1),$(call risk_size_name,$(test))),$(test)))
+risk_coverage_bin = $(RISK_COVERAGE_DIR)/$(1)/obj/Vtop
+
+risk_coverage_sim = env COCOTB_TEST_MODULES=$$COCOTB_TEST_MODULES,risk_cover_export \
+	PYTHONPATH=$$PYTHONPATH:$(abspath dv/coverage) $(abspath $(call risk_coverage_bin,$(1)))
+risk_coverage_jobs = $(foreach test,$(call RISK_COVERAGE_TESTS,$(1)), \
+	'$(test)|dv/risk/tests/$(test).py|$(RISK_TOP)|$(call seed_of,$(test))')
+
+define risk_coverage_build
+$(call risk_coverage_bin,$(1)): $(RISK_COVERAGE_SOURCES)
+	mkdir -p $(RISK_COVERAGE_DIR)/$(1)
+	verilator --cc --vpi --public-flat-rw --prefix Vtop -o Vtop --Mdir $(RISK_COVERAGE_DIR)/$(1)/obj \
+	  --exe --build -j $(JOBS) --timing --assert --timescale 1ns/1ps \
+	  -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  --top-module $(RISK_TOP) -GGROUPS=$(word 1,$(subst x, ,$(1))) -GSLOTS=$(word 2,$(subst x, ,$(1))) \
+	  -f $(RISK_RTL_F) -f $(RISK_CHECKERS_F) \
+	  > $(RISK_COVERAGE_DIR)/$(1)/build.log 2>&1 || { tail -20 $(RISK_COVERAGE_DIR)/$(1)/build.log; exit 1; }
+endef
+$(foreach size,$(RISK_COVERAGE_SIZES),$(eval $(call risk_coverage_build,$(size))))
+
+.PHONY: coverage-risk
+
+# Every size runs at once. A failed module still lets the report run but
+# fails the target, and so does a module that leaves no coverage.dat or no
+# cover point export.
+coverage-risk: $(foreach size,$(RISK_COVERAGE_SIZES),$(call risk_coverage_bin,$(size)))
+	rm -rf $(RISK_COVERAGE_DIR)/run* $(RISK_COVERAGE_DIR)/merged.*
+	@start=$$(date +%s); status=0; pids=""; \
+	$(foreach size,$(RISK_COVERAGE_SIZES), \
+	  $(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
+	    --sim '$(call risk_coverage_sim,$(size))' \
+	    --error-re '^\[\d+\] %Error' --error-time-re '^\[(\d+)\] ' \
+	    --build $(RISK_COVERAGE_DIR)/run$(size) $(call risk_coverage_jobs,$(size)) \
+	    > $(RISK_COVERAGE_DIR)/run$(size).log 2>&1 & pids="$$pids $$!";) \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(foreach size,$(RISK_COVERAGE_SIZES),$(RISK_COVERAGE_DIR)/run$(size).log); \
+	$(foreach size,$(RISK_COVERAGE_SIZES),$(foreach test,$(call RISK_COVERAGE_TESTS,$(size)), \
+	  for file in coverage.dat cover_points.json; do \
+	    test -s $(RISK_COVERAGE_DIR)/run$(size)/$(test)/$$file || \
+	      { echo "missing $(RISK_COVERAGE_DIR)/run$(size)/$(test)/$$file"; status=1; }; \
+	  done;)) \
+	verilator_coverage --write $(RISK_COVERAGE_DIR)/merged.dat --write-info $(RISK_COVERAGE_DIR)/merged.info \
+	  $(RISK_COVERAGE_DIR)/run*/*/coverage.dat || status=1; \
+	$(COVERAGE_REPORT) --data $(RISK_COVERAGE_DIR)/merged.dat --info $(RISK_COVERAGE_DIR)/merged.info \
+	  --rtl 'rtl/adm_risk_*.v' --expect-points --exclusions $(RISK_COVERAGE_EXCLUSIONS) --target $(COVERAGE_TARGET) \
+	  --holes $(RISK_COVERAGE_DIR)/holes.txt --points 'risk.*' \
+	  --cover $(RISK_COVERAGE_DIR)/run*/*/cover_points.json || status=1; \
+	echo "coverage-risk took $$(($$(date +%s) - start)) s"; \
+	test $$status -eq 0 || { echo "coverage-risk FAIL: see the failed tests, missing files or report above"; exit 1; }

@@ -101,6 +101,14 @@ def excluded(rules, source, line, kind, arm=None):
     return False
 
 
+def holds_always(source):
+    try:
+        with open(source) as handle:
+            return re.search(r"^\s*always\b", handle.read(), re.MULTILINE) is not None
+    except OSError:
+        return False
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -160,6 +168,8 @@ def code_coverage(options):
             totals[index] += value
         if not line_all and not branch_all:
             print(f"{source:32} {'no points':>16} {'no points':>16}")
+            if options.expect_points and source not in info and holds_always(source):
+                failures.append(f"{source} holds always blocks but no coverage point")
             continue
         print(f"{source:32} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}%"
               f" {branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
@@ -192,7 +202,7 @@ def code_coverage(options):
     return failures
 
 
-def cover_points(paths):
+def cover_points(paths, wanted):
     """Sum the bins that every test module exported."""
     hits = collections.defaultdict(lambda: collections.Counter())
     for path in paths:
@@ -201,9 +211,20 @@ def cover_points(paths):
                 for label, count in bins.items():
                     hits[name][label] += count
 
+    # A pattern takes every exported point it matches, and must match one
     failures = []
+    required = []
+    for pattern in wanted:
+        if not any(mark in pattern for mark in "*?["):
+            required.append(pattern)
+            continue
+        matched = sorted(name for name in hits if fnmatch.fnmatch(name, pattern))
+        if not matched:
+            failures.append(f"no exported cover point matches {pattern}")
+        required += matched
+
     print("\ncover points")
-    for name in REQUIRED_POINTS:
+    for name in required:
         if name not in hits:
             failures.append(f"cover point {name} was never sampled")
             print(f"  {name:28} not sampled")
@@ -228,12 +249,16 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--holes", help="write every unhit line and arm here")
     parser.add_argument("--cover", nargs="*", default=[], help="cover point exports")
+    parser.add_argument("--expect-points", action="store_true",
+                        help="fail for a listed file with always blocks but no coverage point")
+    parser.add_argument("--points", nargs="+", default=list(REQUIRED_POINTS),
+                        help="cover points, or patterns of them, whose every bin must be hit")
     options = parser.parse_args()
 
     failures = code_coverage(options)
     if not options.cover:
         failures.append("no cover point export was found")
-    failures += cover_points(options.cover)
+    failures += cover_points(options.cover, options.points)
     if failures:
         print("\ncoverage report FAIL")
         for failure in failures:
