@@ -51,7 +51,12 @@ if {[llength $keep] > 0} {
 link_design $top
 read_sdc $sdc
 
-synthesize -effort high
+# A timing-first goal can be asked for per top (SYNTH_GOAL=speed)
+if {[info exists ::env(SYNTH_GOAL)] && $::env(SYNTH_GOAL) ne ""} {
+  synthesize -effort high -goal $::env(SYNTH_GOAL)
+} else {
+  synthesize -effort high
+}
 
 # Reports at the clock of the constraints, never at a relaxed one
 report_design_area > $out_dir/area.rpt

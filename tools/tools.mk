@@ -54,6 +54,9 @@ synth_version = $(SYNTH) --version
 SYNTH_SCRIPT = tools/synth.tcl
 synth_run = $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) '$(5)' '$(6)' $(7)
 
+# The same with the timing-first goal, at about 4% more area
+synth_run_speed = SYNTH_GOAL=speed $(call synth_run,$(1),$(2),$(3),$(4),$(5),$(6),$(7))
+
 # The tool's estimate of the clock after layout (wires, clock tree, port
 # buffers), from the synthesis log
 synth_layout_estimate = grep -o -m1 'FLOW-040\] .*' $(1) || { echo "no layout estimate in $(1)" >&2; exit 1; }
