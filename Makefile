@@ -22,7 +22,7 @@ UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 .PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
 	lint-checkers elab test test-verilator mutants synth tools-check clean
 
-ci: lint lint-risk elab elab-risk test test-risk coverage formal mutants
+ci: lint lint-risk elab elab-risk test test-risk coverage coverage-risk formal mutants
 
 # Every tool that ci and synth call, with its version
 tools-check:
@@ -232,10 +232,29 @@ synth:
 	@echo "worst setup slack per unit before repair (ps)"
 	@$(call synth_unit_slack,$(SYNTH_DIR)/endpoints.rpt)
 
+# The gate synthesized whole, with its seven units and the kill synchronizer
+# kept for slack per unit
+
+RISK_UNITS := adm_risk_intake adm_risk_ref adm_risk_slots adm_risk_exposure \
+	adm_risk_check adm_risk_egress adm_risk_csr adm_risk_sync
+RISK_SYNTH_DIR := $(BUILD)/synth-risk
+
+.PHONY: synth-risk
+synth-risk:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	mkdir -p $(RISK_SYNTH_DIR)
+	$(call synth_run_speed,$(RISK_TOP),$(RISK_SYNTH_DIR),syn/adm_risk.sdc,$(RISK_RTL_F),$(MACRO_DEFINE),$(RISK_UNITS),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  > $(RISK_SYNTH_DIR).log 2>&1 || { tail -20 $(RISK_SYNTH_DIR).log; exit 1; }
+	@cat $(RISK_SYNTH_DIR)/results.rpt
+	@$(call synth_layout_estimate,$(RISK_SYNTH_DIR).log)
+	@echo "worst setup slack per unit before repair (ps)"
+	@$(call synth_unit_slack,$(RISK_SYNTH_DIR)/endpoints.rpt)
+
 # Formal proofs, coverage and layout live in their own includes
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
 -include syn/pnr.mk
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log $(BUILD)/coverage
+	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log $(BUILD)/coverage \
+	  $(BUILD)/test-risk $(BUILD)/mutants-risk $(BUILD)/synth-risk $(BUILD)/synth-risk.log $(BUILD)/coverage-risk
