@@ -87,3 +87,38 @@ $(FORMAL_DIR)/sched.build_sweep_%.result: $(FORMAL_SOURCES)
 	elif [ $$code -eq 124 ]; then result=TIMEOUT; else result=FAIL; fi; \
 	echo "sched.build_sweep_$*: $$result ($${seconds} s)" > $@; \
 	test $$code -eq 0
+
+# The risk gate at two groups and four slots, on its own target. Each proof
+# is unbounded unless it is listed in FORMAL_BOUNDED.
+RISK_FORMAL_PROOFS := \
+	risk.limit \
+	risk.reservations \
+	risk.leg_forwarding \
+	risk.slot_forwarding \
+	risk.fifo_order \
+	risk.ownership \
+	risk.credits \
+	risk.delivery
+RISK_FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(RISK_FORMAL_PROOFS)))
+FORMAL_BOUNDED += risk.reservations risk.limit
+
+# Two of the gate's proofs take about five minutes each, so they run four
+# at a time
+RISK_FORMAL_JOBS ?= 4
+
+$(RISK_FORMAL_RESULTS): $(shell grep -v "^+" rtl/adm_risk.f 2>/dev/null) rtl/adm_risk_defs.vh
+
+.PHONY: formal-risk formal-risk-proofs
+
+formal-risk:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(RISK_FORMAL_RESULTS)
+	-@$(MAKE) --no-print-directory -k -j $(RISK_FORMAL_JOBS) formal-risk-proofs
+	@for proof in $(RISK_FORMAL_PROOFS); do \
+	  cat $(FORMAL_DIR)/$$proof.result 2>/dev/null || echo "$$proof: ERROR (no result)"; \
+	done
+	@for proof in $(RISK_FORMAL_PROOFS); do \
+	  grep -q ": PASS" $(FORMAL_DIR)/$$proof.result 2>/dev/null || exit 1; \
+	done
+
+formal-risk-proofs: $(RISK_FORMAL_RESULTS)

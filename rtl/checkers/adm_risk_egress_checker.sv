@@ -57,6 +57,38 @@ module adm_risk_egress_checker (
     end
   end
 
+  // Beats each FIFO should hold, oldest at the head
+  localparam PTR_W = $clog2(`RISK_FIFO_DEPTH);
+
+  logic [`RISK_ORDER_DATA_W-1:0] order_model[`RISK_FIFO_DEPTH];
+  logic [`RISK_REJECT_DATA_W-1:0] reject_model[`RISK_FIFO_DEPTH];
+  logic [`RISK_EXEC_DATA_W-1:0] exec_model[`RISK_FIFO_DEPTH];
+  logic [PTR_W-1:0] order_head_reg;
+  logic [PTR_W-1:0] reject_head_reg;
+  logic [PTR_W-1:0] exec_head_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      order_head_reg  <= '0;
+      reject_head_reg <= '0;
+      exec_head_reg   <= '0;
+    end else begin
+      if (order_write) begin
+        order_model[order_head_reg+PTR_W'(order_count_reg)] <= dec_data;
+      end
+      if (reject_write) begin
+        reject_model[reject_head_reg+PTR_W'(reject_count_reg)] <=
+            dec_data[`RISK_REJECT_DATA_W-1:0];
+      end
+      if (exec_write) begin
+        exec_model[exec_head_reg+PTR_W'(exec_count_reg)] <= dec_data[`RISK_EXEC_DATA_W-1:0];
+      end
+      order_head_reg  <= order_head_reg + PTR_W'(order_pop);
+      reject_head_reg <= reject_head_reg + PTR_W'(reject_pop);
+      exec_head_reg   <= exec_head_reg + PTR_W'(exec_pop);
+    end
+  end
+
   // Reset
   a_valid_low_in_reset :
   assert property (disable iff (1'b0)
@@ -77,6 +109,13 @@ module adm_risk_egress_checker (
   a_exec_no_overflow :
   assert property (exec_write && exec_full |-> exec_pop);
 
+  a_order_never_full :
+  assert property (!(order_write && order_full));
+  a_reject_never_full :
+  assert property (!(reject_write && reject_full));
+  a_exec_never_full :
+  assert property (!(exec_write && exec_full));
+
   // Occupancy
   a_order_count :
   assert property ((order_count_reg <= DEPTH) && (m_axis_order_tvalid == (order_count_reg != '0)) &&
@@ -88,6 +127,14 @@ module adm_risk_egress_checker (
   a_exec_count :
   assert property ((exec_count_reg <= DEPTH) && (m_axis_exec_tvalid == (exec_count_reg != '0)) &&
                    (exec_full == (exec_count_reg == DEPTH)));
+
+  // Every beat leaves once, in write order and unchanged
+  a_order_in_order :
+  assert property (m_axis_order_tvalid |-> m_axis_order_tdata == order_model[order_head_reg]);
+  a_reject_in_order :
+  assert property (m_axis_reject_tvalid |-> m_axis_reject_tdata == reject_model[reject_head_reg]);
+  a_exec_in_order :
+  assert property (m_axis_exec_tvalid |-> m_axis_exec_tdata == exec_model[exec_head_reg]);
 
   // A beat written to an empty FIFO is offered at the next edge
   a_order_cut_through :

@@ -6,7 +6,9 @@ module adm_risk_exposure_checker #(
     parameter OPEN_W = `RISK_OPEN_W,
     parameter DELTA_W = `RISK_ADJ_W + 1,
     parameter OPEN_DELTA_W = `RISK_QTY_W + 1,
-    parameter LEG_W = `RISK_POS_W + 2 * `RISK_OPEN_W
+    parameter LEG_W = `RISK_POS_W + 2 * `RISK_OPEN_W,
+    parameter INDEX_W = 7,
+    parameter INDEXES = 128
 ) (
     input logic clk,
     input logic rst,
@@ -28,7 +30,12 @@ module adm_risk_exposure_checker #(
     input logic [LEG_W-1:0] write_leg0,
     input logic [LEG_W-1:0] write_leg1,
     input logic position_ok,
-    input logic saturated
+    input logic saturated,
+    input logic [INDEX_W-1:0] decide_index0_reg,
+    input logic [INDEX_W-1:0] decide_index1_reg,
+    input logic [POS_W-1:0] entry_position[INDEXES],
+    input logic [OPEN_W-1:0] entry_buy[INDEXES],
+    input logic [OPEN_W-1:0] entry_sell[INDEXES]
 );
 
   default clocking cb @(posedge clk);
@@ -162,13 +169,26 @@ module adm_risk_exposure_checker #(
   assert property (saturated |-> decide_report_reg || decide_adjust_reg);
   a_orders_move_no_position :
   assert property (decide_order_reg |-> (decide_raise0_reg == '0) && (decide_raise1_reg == '0));
+  // Decide starts from the flops, which the transaction ahead wrote at the
+  // last edge
+  a_leg0_forwarded :
+  assert property (decide_legs_reg |-> current0 == {
+    entry_position[decide_index0_reg], entry_buy[decide_index0_reg], entry_sell[decide_index0_reg]
+  });
+  a_leg1_forwarded :
+  assert property (decide_two_reg |-> current1 == {
+    entry_position[decide_index1_reg], entry_buy[decide_index1_reg], entry_sell[decide_index1_reg]
+  });
   a_failed_order_unchanged :
   assert property (decide_order_reg && !decide_pass |->
                    (write_leg0 == current0) && (write_leg1 == current1));
 
 endmodule
 
-bind adm_risk_exposure adm_risk_exposure_checker u_adm_risk_exposure_checker (
+bind adm_risk_exposure adm_risk_exposure_checker #(
+    .INDEX_W(INDEX_W),
+    .INDEXES(INDEXES)
+) u_adm_risk_exposure_checker (
     .clk(clk),
     .rst(rst),
     .cfg_data(cfg_data),
@@ -189,5 +209,10 @@ bind adm_risk_exposure adm_risk_exposure_checker u_adm_risk_exposure_checker (
     .write_leg0(write_leg0),
     .write_leg1(write_leg1),
     .position_ok(position_ok),
-    .saturated(saturated)
+    .saturated(saturated),
+    .decide_index0_reg(decide_index0_reg),
+    .decide_index1_reg(decide_index1_reg),
+    .entry_position(entry_position),
+    .entry_buy(entry_buy),
+    .entry_sell(entry_sell)
 );

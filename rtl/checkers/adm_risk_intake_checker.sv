@@ -14,12 +14,20 @@ module adm_risk_intake_checker #(
     input logic adj_accept,
     input logic rd_valid,
     input logic [`RISK_KIND_W-1:0] rd_kind,
+    input logic dec_valid,
+    input logic [1:0] dec_port,
+    input logic order_pop,
+    input logic reject_pop,
+    input logic exec_pop,
     input logic [CREDIT_W-1:0] order_credit_reg,
     input logic [CREDIT_W-1:0] reject_credit_reg,
     input logic [CREDIT_W-1:0] exec_credit_reg
 );
 
   localparam [CREDIT_W-1:0] CREDIT_FULL = `RISK_FIFO_DEPTH;
+  localparam STAGES = 5;
+  localparam COUNT_W = CREDIT_W + 2;
+  localparam [COUNT_W-1:0] COUNT_FULL = `RISK_FIFO_DEPTH;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -57,6 +65,36 @@ module adm_risk_intake_checker #(
         order_take ? `RISK_KIND_ORDER : `RISK_KIND_EXEC;
   end
 
+  // Takes of the last five edges, which have not reached a FIFO yet, and
+  // the beats in each FIFO
+  logic [STAGES-1:0] order_stage_reg;
+  logic [STAGES-1:0] exec_stage_reg;
+  logic [COUNT_W-1:0] order_fifo_reg;
+  logic [COUNT_W-1:0] reject_fifo_reg;
+  logic [COUNT_W-1:0] exec_fifo_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      order_stage_reg <= '0;
+      exec_stage_reg  <= '0;
+      order_fifo_reg  <= '0;
+      reject_fifo_reg <= '0;
+      exec_fifo_reg   <= '0;
+    end else begin
+      order_stage_reg <= {order_stage_reg[STAGES-2:0], order_take};
+      exec_stage_reg  <= {exec_stage_reg[STAGES-2:0], exec_take};
+      order_fifo_reg  <= order_fifo_reg + COUNT_W'(dec_valid && (dec_port == 2'd0)) -
+          COUNT_W'(order_pop);
+      reject_fifo_reg <= reject_fifo_reg + COUNT_W'(dec_valid && (dec_port == 2'd1)) -
+          COUNT_W'(reject_pop);
+      exec_fifo_reg   <= exec_fifo_reg + COUNT_W'(dec_valid && (dec_port == 2'd2)) -
+          COUNT_W'(exec_pop);
+    end
+  end
+
+  wire [COUNT_W-1:0] orders_in_flight = COUNT_W'($countones(order_stage_reg));
+  wire [COUNT_W-1:0] reports_in_flight = COUNT_W'($countones(exec_stage_reg));
+
   // Reset
   a_ready_low_in_reset :
   assert property (disable iff (1'b0)
@@ -89,6 +127,12 @@ module adm_risk_intake_checker #(
   assert property (reject_credit_reg <= CREDIT_FULL);
   a_exec_credit_range :
   assert property (exec_credit_reg <= CREDIT_FULL);
+  a_order_credit_exact :
+  assert property (COUNT_W'(order_credit_reg) + orders_in_flight + order_fifo_reg == COUNT_FULL);
+  a_reject_credit_exact :
+  assert property (COUNT_W'(reject_credit_reg) + orders_in_flight + reject_fifo_reg == COUNT_FULL);
+  a_exec_credit_exact :
+  assert property (COUNT_W'(exec_credit_reg) + reports_in_flight + exec_fifo_reg == COUNT_FULL);
   a_order_had_room :
   assert property (order_take |-> order_room);
   a_exec_had_room :
@@ -117,6 +161,11 @@ bind adm_risk_intake adm_risk_intake_checker #(
     .adj_accept(adj_accept),
     .rd_valid(rd_valid),
     .rd_kind(rd_kind),
+    .dec_valid(dec_valid),
+    .dec_port(dec_port),
+    .order_pop(order_pop),
+    .reject_pop(reject_pop),
+    .exec_pop(exec_pop),
     .order_credit_reg(order_credit_reg),
     .reject_credit_reg(reject_credit_reg),
     .exec_credit_reg(exec_credit_reg)
