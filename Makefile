@@ -22,7 +22,7 @@ UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 .PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
 	lint-checkers elab test test-verilator mutants synth tools-check clean
 
-ci: lint lint-risk elab elab-risk test test-risk coverage coverage-risk formal mutants
+ci: lint lint-risk elab elab-risk test test-risk coverage coverage-risk formal formal-risk mutants mutants-risk
 
 # Every tool that ci and synth call, with its version
 tools-check:
