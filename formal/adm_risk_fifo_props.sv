@@ -1,9 +1,9 @@
 // One watched beat through an output FIFO of the risk gate
 
 module adm_risk_fifo_props #(
-    parameter WIDTH = 64,
-    parameter DEPTH = 8,
-    parameter PTR_W = $clog2(DEPTH),
+    parameter WIDTH   = 64,
+    parameter DEPTH   = 8,
+    parameter PTR_W   = $clog2(DEPTH),
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,

@@ -123,9 +123,9 @@ module adm_risk_props #(
     for (int i = 0; i < `RISK_EXPIRATIONS; i++) begin
       for (int j = i + 1; j < `RISK_EXPIRATIONS; j++) begin
         if (int'(instr) == spread) begin
-          instrument_legs.two = 1'b1;
+          instrument_legs.two   = 1'b1;
           instrument_legs.front = `RISK_EXP_W'(i);
-          instrument_legs.back = `RISK_EXP_W'(j);
+          instrument_legs.back  = `RISK_EXP_W'(j);
         end
         spread++;
       end
@@ -312,8 +312,7 @@ module adm_risk_props #(
       assert (COUNT_W'(dut.u_intake.order_credit_reg) + orders_in_flight + order_count_reg == LIMIT);
       assert (COUNT_W'(dut.u_intake.reject_credit_reg) + orders_in_flight + reject_count_reg ==
               LIMIT);
-      assert (COUNT_W'(dut.u_intake.exec_credit_reg) + reports_in_flight + exec_count_reg ==
-              LIMIT);
+      assert (COUNT_W'(dut.u_intake.exec_credit_reg) + reports_in_flight + exec_count_reg == LIMIT);
       assert (COUNT_W'(dut.u_egress.u_order_fifo.count_reg) == order_count_reg);
       assert (COUNT_W'(dut.u_egress.u_reject_fifo.count_reg) == reject_count_reg);
       assert (COUNT_W'(dut.u_egress.u_exec_fifo.count_reg) == exec_count_reg);
@@ -355,9 +354,9 @@ module adm_risk_props #(
 `endif
 
 `ifdef CHECK_FIFO_ORDER
-  logic [DEPTH*`RISK_ORDER_DATA_W-1:0] order_words;
+  logic [ DEPTH*`RISK_ORDER_DATA_W-1:0] order_words;
   logic [DEPTH*`RISK_REJECT_DATA_W-1:0] reject_words;
-  logic [DEPTH*`RISK_EXEC_DATA_W-1:0] exec_words;
+  logic [  DEPTH*`RISK_EXEC_DATA_W-1:0] exec_words;
 
   genvar word;
   generate
@@ -504,8 +503,7 @@ module adm_risk_props #(
     assume (int'(watch_leg_reg) < ENTRIES);
   end
 
-  function automatic logic [1:0] leg_sides(input logic [FULL_W-1:0] rec,
-                                           input int leg);
+  function automatic logic [1:0] leg_sides(input logic [FULL_W-1:0] rec, input int leg);
     legs_t legs;
     int base;
     logic front_buy;
@@ -720,7 +718,7 @@ module adm_risk_props #(
 
 
   always_ff @(posedge clk) begin
-    long_history[0] <= dut.cfg_data[`RISK_CFG_LONG];
+    long_history[0]  <= dut.cfg_data[`RISK_CFG_LONG];
     short_history[0] <= dut.cfg_data[`RISK_CFG_SHORT];
     for (int k = 1; k < HISTORY; k++) begin
       long_history[k]  <= long_history[k-1];
@@ -729,10 +727,9 @@ module adm_risk_props #(
     reserved_before_reg <= reservation(record[decide_slot]);
   end
 
-  function automatic logic signed [CMP_W-1:0] worst_case(input logic bought,
-                                                         input logic [POS_W-1:0] p,
-                                                         input logic [OPEN_W-1:0] buy_open,
-                                                         input logic [OPEN_W-1:0] sell_open);
+  function automatic logic signed [CMP_W-1:0] worst_case(
+      input logic bought, input logic [POS_W-1:0] p, input logic [OPEN_W-1:0] buy_open,
+      input logic [OPEN_W-1:0] sell_open);
     if (bought) begin
       worst_case = CMP_W'(signed'(p)) + CMP_W'(buy_open);
     end else begin
@@ -754,10 +751,18 @@ module adm_risk_props #(
     leg_base = int'(group) * `RISK_EXPIRATIONS;
     front_bought = side == `RISK_SIDE_BUY;
     rises = reservation(new_record) > reserved_before_reg;
-    front_worst = worst_case(front_bought, position[leg_base+order_legs.front],
-                             buy[leg_base+order_legs.front], sell[leg_base+order_legs.front]);
-    back_worst = worst_case(!front_bought, position[leg_base+order_legs.back],
-                            buy[leg_base+order_legs.back], sell[leg_base+order_legs.back]);
+    front_worst = worst_case(
+      front_bought,
+      position[leg_base+order_legs.front],
+      buy[leg_base+order_legs.front],
+      sell[leg_base+order_legs.front]
+    );
+    back_worst = worst_case(
+      !front_bought,
+      position[leg_base+order_legs.back],
+      buy[leg_base+order_legs.back],
+      sell[leg_base+order_legs.back]
+    );
     front_limit = CMP_W'(front_bought ? long_history[HISTORY-1] : short_history[HISTORY-1]);
     back_limit = CMP_W'(front_bought ? short_history[HISTORY-1] : long_history[HISTORY-1]);
     if (!rst && passed && (order_new || order_replace) && rises) begin

@@ -77,8 +77,7 @@ module adm_risk_egress_checker (
         order_model[order_head_reg+PTR_W'(order_count_reg)] <= dec_data;
       end
       if (reject_write) begin
-        reject_model[reject_head_reg+PTR_W'(reject_count_reg)] <=
-            dec_data[`RISK_REJECT_DATA_W-1:0];
+        reject_model[reject_head_reg+PTR_W'(reject_count_reg)] <= dec_data[`RISK_REJECT_DATA_W-1:0];
       end
       if (exec_write) begin
         exec_model[exec_head_reg+PTR_W'(exec_count_reg)] <= dec_data[`RISK_EXEC_DATA_W-1:0];

@@ -67,8 +67,8 @@ module adm_risk_intake_checker #(
 
   // Takes of the last five edges, which have not reached a FIFO yet, and
   // the beats in each FIFO
-  logic [STAGES-1:0] order_stage_reg;
-  logic [STAGES-1:0] exec_stage_reg;
+  logic [ STAGES-1:0] order_stage_reg;
+  logic [ STAGES-1:0] exec_stage_reg;
   logic [COUNT_W-1:0] order_fifo_reg;
   logic [COUNT_W-1:0] reject_fifo_reg;
   logic [COUNT_W-1:0] exec_fifo_reg;
@@ -82,7 +82,7 @@ module adm_risk_intake_checker #(
       exec_fifo_reg   <= '0;
     end else begin
       order_stage_reg <= {order_stage_reg[STAGES-2:0], order_take};
-      exec_stage_reg  <= {exec_stage_reg[STAGES-2:0], exec_take};
+      exec_stage_reg <= {exec_stage_reg[STAGES-2:0], exec_take};
       order_fifo_reg  <= order_fifo_reg + COUNT_W'(dec_valid && (dec_port == 2'd0)) -
           COUNT_W'(order_pop);
       reject_fifo_reg <= reject_fifo_reg + COUNT_W'(dec_valid && (dec_port == 2'd1)) -

@@ -2,9 +2,9 @@
 `include "adm_risk_defs.vh"
 
 module adm_risk_top_checker #(
-    parameter GROUPS = 16,
-    parameter SLOTS = 1024,
-    parameter SLOT_W = $clog2(SLOTS),
+    parameter GROUPS  = 16,
+    parameter SLOTS   = 1024,
+    parameter SLOT_W  = $clog2(SLOTS),
     parameter INDEXES = 1 << $clog2(GROUPS * `RISK_EXPIRATIONS)
 ) (
     input logic clk,
@@ -102,35 +102,46 @@ module adm_risk_top_checker #(
   a_order_held :
   assert property (disable iff (rst)
       m_axis_order_tvalid && !m_axis_order_tready |=> m_axis_order_tvalid
-      && $stable(m_axis_order_tdata));
+      && $stable(
+      m_axis_order_tdata
+  ));
 
   a_reject_held :
   assert property (disable iff (rst)
       m_axis_reject_tvalid && !m_axis_reject_tready |=> m_axis_reject_tvalid
-      && $stable(m_axis_reject_tdata));
+      && $stable(
+      m_axis_reject_tdata
+  ));
 
   a_exec_held :
   assert property (disable iff (rst)
       m_axis_exec_tvalid && !m_axis_exec_tready |=> m_axis_exec_tvalid
-      && $stable(m_axis_exec_tdata));
+      && $stable(
+      m_axis_exec_tdata
+  ));
 
   // Reject beats carry a reason and zero reserved bits
   a_reject_reason :
   assert property (disable iff (rst)
-      m_axis_reject_tvalid |-> m_axis_reject_tdata[`RISK_REJECT_REASON] != `RISK_REASON_NONE
-      && m_axis_reject_tdata[`RISK_REJECT_REASON] < `RISK_REASONS
-      && m_axis_reject_tdata[43:42] == 2'b00 && m_axis_reject_tdata[47] == 1'b0
-      && m_axis_reject_tdata[55:52] == 4'h0 && m_axis_reject_tdata[63:61] == 3'b000);
+      m_axis_reject_tvalid |-> m_axis_reject_tdata[`RISK_REJECT_REASON] !=
+  `RISK_REASON_NONE
+  && m_axis_reject_tdata[`RISK_REJECT_REASON] <
+  `RISK_REASONS
+  && m_axis_reject_tdata[43:42] == 2'b00 && m_axis_reject_tdata[47] == 1'b0 &&
+      m_axis_reject_tdata[55:52] == 4'h0 && m_axis_reject_tdata[63:61] == 3'b000);
 
   // AXI4-Lite responses held until taken
   a_b_held :
-  assert property (disable iff (rst)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  assert property (disable iff (rst) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
 
   a_r_held :
-  assert property (disable iff (rst)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata)
-      && $stable(s_axil_rresp));
+  assert property (disable iff (rst) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
 
   // End-to-end invariants. The disable uses the reset the flops saw at the
   // last edge too, because a one-cycle reset has fallen by the sample point.
@@ -162,9 +173,9 @@ module adm_risk_top_checker #(
     for (int i = 0; i < `RISK_EXPIRATIONS; i++) begin
       for (int j = i + 1; j < `RISK_EXPIRATIONS; j++) begin
         if (int'(instr) == spread) begin
-          instrument_legs.two = 1'b1;
+          instrument_legs.two   = 1'b1;
           instrument_legs.front = `RISK_EXP_W'(i);
-          instrument_legs.back = `RISK_EXP_W'(j);
+          instrument_legs.back  = `RISK_EXP_W'(j);
         end
         spread++;
       end
@@ -192,10 +203,9 @@ module adm_risk_top_checker #(
     end
   endfunction
 
-  function automatic logic signed [CMP_W-1:0] worst_case(input logic bought,
-                                                         input logic [POS_W-1:0] position,
-                                                         input logic [OPEN_W-1:0] buy_open,
-                                                         input logic [OPEN_W-1:0] sell_open);
+  function automatic logic signed [CMP_W-1:0] worst_case(
+      input logic bought, input logic [POS_W-1:0] position, input logic [OPEN_W-1:0] buy_open,
+      input logic [OPEN_W-1:0] sell_open);
     if (bought) begin
       worst_case = CMP_W'(signed'(position)) + CMP_W'(buy_open);
     end else begin
@@ -301,10 +311,10 @@ module adm_risk_top_checker #(
   logic [OPEN_W-1:0] new_amount;
 
   always_comb begin
-    old_legs = instrument_legs(old_record[`RISK_REC_INSTR]);
-    new_legs = instrument_legs(new_record[`RISK_REC_INSTR]);
-    old_base = int'(old_record[`RISK_REC_GROUP]) * `RISK_EXPIRATIONS;
-    new_base = int'(new_record[`RISK_REC_GROUP]) * `RISK_EXPIRATIONS;
+    old_legs   = instrument_legs(old_record[`RISK_REC_INSTR]);
+    new_legs   = instrument_legs(new_record[`RISK_REC_INSTR]);
+    old_base   = int'(old_record[`RISK_REC_GROUP]) * `RISK_EXPIRATIONS;
+    new_base   = int'(new_record[`RISK_REC_GROUP]) * `RISK_EXPIRATIONS;
     old_amount = -OPEN_W'(reservation(old_record));
     new_amount = OPEN_W'(reservation(new_record));
     for (int e = 0; e < ENTRIES; e++) begin
@@ -449,8 +459,7 @@ module adm_risk_top_checker #(
   wire [`RISK_ORDER_DATA_W-1:0] decide_beat = stage_beat_reg[STAGES-2];
   wire decide_order = stage_valid_reg[STAGES-2] && (stage_kind_reg[STAGES-2] == `RISK_KIND_ORDER);
   wire decide_exec = stage_valid_reg[STAGES-2] && (stage_kind_reg[STAGES-2] == `RISK_KIND_EXEC);
-  wire decide_adjust = stage_valid_reg[STAGES-2] &&
-      (stage_kind_reg[STAGES-2] == `RISK_KIND_ADJUST);
+  wire decide_adjust = stage_valid_reg[STAGES-2] && (stage_kind_reg[STAGES-2] == `RISK_KIND_ADJUST);
   wire [`RISK_OP_W-1:0] decide_op = decide_beat[`RISK_ORDER_OP];
   wire [`RISK_GROUP_FIELD_W-1:0] decide_group = decide_order ? decide_beat[`RISK_ORDER_GROUP] :
       decide_beat[`RISK_EXEC_GROUP];
@@ -511,8 +520,9 @@ module adm_risk_top_checker #(
   a_slot_record_forwarded :
   assert property (disable iff (rst || rst_sampled)
       decide_checked || decide_report |->
-      (seen_state_reg == record_state(decide_record)) &&
-      (seen_pend_reg == decide_record[`RISK_REC_PEND]) &&
+      (seen_state_reg == record_state(
+      decide_record
+  )) && (seen_pend_reg == decide_record[`RISK_REC_PEND]) &&
       (seen_leaves_reg == decide_record[`RISK_REC_LEAVES]) &&
       (seen_pending_qty_reg == decide_record[`RISK_REC_PENDING_QTY]) &&
       (seen_fits_reg == decide_fits));
@@ -529,15 +539,21 @@ module adm_risk_top_checker #(
     order_legs = instrument_legs(instr);
     leg_base = order_checked ? int'(group) * `RISK_EXPIRATIONS : 0;
     front_bought = side == `RISK_SIDE_BUY;
-    front_worst = worst_case(front_bought, entry_position[leg_base+order_legs.front],
-                             entry_buy[leg_base+order_legs.front],
-                             entry_sell[leg_base+order_legs.front]);
-    back_worst = worst_case(!front_bought, entry_position[leg_base+order_legs.back],
-                            entry_buy[leg_base+order_legs.back],
-                            entry_sell[leg_base+order_legs.back]);
+    front_worst = worst_case(
+      front_bought,
+      entry_position[leg_base+order_legs.front],
+      entry_buy[leg_base+order_legs.front],
+      entry_sell[leg_base+order_legs.front]
+    );
+    back_worst = worst_case(
+      !front_bought,
+      entry_position[leg_base+order_legs.back],
+      entry_buy[leg_base+order_legs.back],
+      entry_sell[leg_base+order_legs.back]
+    );
   end
 
-  logic [`RISK_LIMIT_W-1:0] long_history_reg[4];
+  logic [`RISK_LIMIT_W-1:0] long_history_reg [4];
   logic [`RISK_LIMIT_W-1:0] short_history_reg[4];
 
   always_ff @(posedge clk) begin
