@@ -1,6 +1,14 @@
 # Adamite-IPE
 
-Release 1.0.
+The repository holds two blocks, each with its own top, file list,
+specification, tests and register header:
+
+| Block | Top | File list | Release |
+|---|---|---|---|
+| Implied price engine | `adm_top` | `rtl/adm.f` | 1.0 |
+| Pre-trade risk gate | `adm_risk_top` | `rtl/adm_risk.f` | first version, not yet laid out |
+
+## Implied price engine
 
 Adamite-IPE is an implied price engine for Treasury futures calendar spreads.
 One instance serves 16 product groups, each with six expirations and the 15
@@ -20,7 +28,7 @@ checkers, and the reference flow is ASAP7 at 600 MHz.
  s_axil ◄─► adm_csr ── shadow config, counters ──► sched (weight), launch descriptor (count, limit, masks)
 ```
 
-## Features
+### Features
 
 - Framing with resynchronisation on a lost tail, per-group sequence check in
   serial arithmetic, and a STALE, SYNC and LIVE state machine per group in
@@ -51,31 +59,7 @@ registers). `doc/microarchitecture.rst` describes the units and their
 timing, and `doc/design_review.rst` lists the cases that broke the plan and
 the tests that show their fixes.
 
-## Layout of the repository
-
-| Folder | Contents |
-|---|---|
-| `rtl/` | RTL, `adm.f` file list, shared include files, `checkers/` bound checkers, `macros/` simulation model of the register-file macro |
-| `dv/` | reference model (`model/`), testbench (`tb/`), top-level tests (`tests/`), unit benches (`unit/`), coverage, mutants |
-| `formal/` | SymbiYosys proofs at four groups |
-| `syn/` | timing constraints and layout settings |
-| `sw/` | C register header |
-| `tools/` | everything that names the simulator, synthesis, the router and the equivalence checker (see `tools/README.rst`) |
-
-## Building and testing
-
-The test command is
-
-    make ci
-
-which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`.
-`.ci/run` installs the Python packages (cocotb 2.1, cocotbext-axi,
-cocotb-coverage, pytest) and then runs it. It took 1,384 s (`make ci` alone) on a clean
-clone here, within the half hour it aims at. `make synth`, `make pnr`,
-`make equiv` and `make gate-sim` run outside CI. `tools/README.rst` says
-which tool runs each step.
-
-## Measured results
+### Measured results
 
 Every figure names the make target that measured it. The targets are the
 requirements' figures.
@@ -116,7 +100,7 @@ any repair (ideal clocks, wires by fan-out).
 | `adm_ingress` | 7,585 | 1,904 | 0 | 136.9 |
 | `adm_qual` | 5,455 | 1,745 | 0 | 133.4 |
 
-## Layout
+### Layout
 
 The block is laid out unit by unit. The whole engine is about 170,000 cells,
 far past the 40,000 cells at which a whole-block layout stops being
@@ -160,7 +144,7 @@ The synthesized netlist of `make synth` leaves reset with every control
 output known when started from unknown values, and passes
 all nine cases of `test_pricing` in 1,059 s of simulation (`make gate-sim`).
 
-## Known issues
+### Known issues
 
 - The service bound for any weights is not proved unbounded, after two
   attempts. At four groups the launcher is proved to follow the walk on
@@ -200,3 +184,147 @@ all nine cases of `test_pricing` in 1,059 s of simulation (`make gate-sim`).
   was accepted one cycle earlier, which then launches with nothing new.
 - The service-time counter is 16 bits, so a service time of more than 65,535
   cycles is not measured correctly.
+
+## Pre-trade risk gate
+
+`adm_risk_top` is the pre-trade risk gate, a block of its own that shares
+only the instrument numbering, the update format and the RAM wrapper with
+the engine. It sits between the strategy and order entry on the same clock.
+Every order is checked against its group's limits and passed on unchanged or
+rejected with a reason, and every execution report from order entry is
+applied to the slot table and the exposure before it goes back to the
+strategy, so the two never disagree about which slots are free.
+
+```
+ s_axis_order ─┐                                                  ┌─► m_axis_order  128 b
+ s_axis_exec ──┼─► adm_risk_intake ─► read ─► fetch ─► prepare ─► decide ─► adm_risk_egress ─┼─► m_axis_reject 64 b
+ adjustments ──┘   one per cycle       adm_risk_slots, adm_risk_exposure,   adm_risk_check   └─► m_axis_exec   64 b
+ s_axis_ref ─► adm_risk_ref (framing, sequence, reference table) ─► collar
+ s_axil ◄─► adm_risk_csr (limits, kill, counters, positions) ─► irq       kill_in ─► synchronizer ─► kill
+```
+
+### Features
+
+- One transaction per cycle across orders, execution reports and software
+  position adjustments, in a fixed acceptance order that a testbench can
+  rebuild from the ports, with output credits so nothing behind the intake
+  stalls.
+- 1,024 order slots (`FREE`, `OPEN`, `CLOSING` with a pending replace) in the
+  RAM wrapper, with every decided record forwarded until the RAM holds it.
+- Position, open buy and open sell quantity per group and expiration, worst
+  cases for a transaction's one or two legs, saturating positions.
+- Checks in priority order with 17 reason codes: format, slot state, global
+  and group kill, instrument mask, maximum quantity, a price collar computed
+  exactly in 34 bits around the direct quote of a live reference feed,
+  position on raised legs only, and a token-bucket throttle per group. A
+  CANCEL always passes.
+- Decisions forwarded rather than values, so back-to-back orders on one leg
+  run at one per cycle.
+- Execution reports flagged on their way out (release, unexpected, overfill,
+  saturated, malformed), with sticky status, error counters, kill on error
+  and `irq`.
+- The gate's own reference feed receiver with the engine's framing, sequence
+  and group-state rules, and no speculation.
+- A C register header (`sw/adm_risk_regs.h`).
+
+The specification is `doc/risk_interface.rst`, the microarchitecture
+`doc/risk_microarchitecture.rst`, and the verification plan
+`doc/risk_verification.rst`. The gate's design review is the last section
+of `doc/design_review.rst`.
+
+### Measured results
+
+Every figure names the make target that measured it. The targets are the
+requirements' figures and the issue's, as the specification states them.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Latency, order handshake to TVALID on `m_axis_order` or `m_axis_reject`, both ready | at most 8 cycles | 6 cycles for every one of 1,500 orders | `make test-risk` (`test_targets.test_latency`) |
+| Throughput, `s_axis_exec` idle, random slots and instruments, back-to-back orders on one leg | one order per cycle | 1.000 orders per cycle, worst of 8 bursts, 622 same-leg pairs | `make test-risk` (`test_targets.test_order_throughput`) |
+| Shared throughput, both streams valid in every cycle | at least one order every two cycles | 0.500 orders and 0.500 reports per cycle over 2,000 cycles | `make test-risk` (`test_targets.test_shared_throughput`) |
+| Stalled `m_axis_reject` / `m_axis_exec` | orders stop and reports flow / the reverse | 0 orders and 200 reports / 200 orders and 0 reports in the last 200 of 400 cycles | `make test-risk` (`test_stalls`) |
+| Slots, groups | 1,024 and 16 | 1,024 and 16 (every module but `test_checks`, which runs at 12 and 256) | `make test-risk` |
+| Line and branch coverage of the gate's RTL | 90% each | 100% of 1,247 lines and 347 branches after 1 exclusion (99.1% of branches before) | `make coverage-risk` |
+| Cover points of the gate's test plan | all bins | all 52 bins of 8 cover points hit | `make coverage-risk` |
+| Formal proofs at two groups and four slots | | 8 proofs pass: 6 unbounded (credits, delivery five edges after acceptance in order, FIFO order, slot ownership, slot and leg forwarding), reservations and limits bounded to depth 8 | `make formal-risk` |
+| Mutants | 30 killed or proved, at most 2 waived | 18 killed, 12 proved equivalent, 0 waived | `make mutants-risk` |
+
+Synthesis of the whole gate at the ASAP7 slow corner with the register-file
+macros (`make synth-risk`, timing-first goal) gives 115,779 cells, 23,347
+flops and 16 `fakeregfile_128x64` macros (eight for the slot table, eight
+for the reference prices). Every unit meets the 1,667 ps clock before
+repair, and the tool's estimate after layout is 1,067 ps. The three paths
+that the architecture watches have these slacks before repair: the decide
+loop through `decide_pass` into the exposure state 419.7 ps, prepare (the
+slot candidates into the position compare) 408.9 ps, and the reference
+table lookup into the collar's valid bits 338.2 ps.
+
+| Unit | Cells | Worst setup slack before repair (ps) |
+|---|---|---|
+| `adm_risk_exposure` | 62,266 | 408.9 |
+| `adm_risk_csr` | 22,462 | 542.9 |
+| `adm_risk_slots` | 8,732 | 312.2 |
+| `adm_risk_egress` | 7,664 | 379.3 |
+| `adm_risk_ref` | 6,926 | 338.2 |
+| `adm_risk_check` | 6,251 | 460.6 |
+| `adm_risk_intake` | 858 | 248.3 |
+
+The gate is far over the 40,000 cells at which a block can be laid out at
+once, mostly because the exposure of 96 legs sits in flops with a two-leg
+read and write port. It has not been laid out.
+
+### Known issues
+
+- The gate has not been laid out, and `make pnr`, `make equiv` and
+  `make gate-sim` do not cover it. At 115,779 cells it must be laid out unit
+  by unit, and `syn/adm_risk.sdc` then needs the engine's neighbour-register
+  port delays instead of its block-level ones.
+- With the default synthesis goal the slack before repair of the exposure,
+  register and slot units came out between -49 ps and -11 ps, and two RTL
+  attempts at prepare (one-hot picks in the slot unit, folded negations in
+  the exposure sums) did not make it reliably positive, so the gate is
+  synthesized with the timing-first goal, at about 4% more area.
+- The reference model keeps the synchronized `kill_in` level through a
+  reset, where the specification says the synchronizer restarts from 0. The
+  tests hold `kill_in` low around every reset, so no test depends on the
+  difference, and it only shows in `STATUS` bit 3 for two cycles.
+- The two formal properties that need the whole slot table, the open
+  quantities equal to the sum of the reservations and a passed order never
+  leaving a raised leg past its limit, are searched only 8 cycles deep from
+  reset at two groups and four slots (every back-to-back pair from an empty
+  gate). Their k-induction did not close in 13 minutes. Both are also bound
+  assertions that run in every gate test.
+- The race between an error's kill and a write of `KILL_ON_ERROR` at one edge
+  is checked by the model's own tests only, not at the ports.
+- `make ci` takes 2,242 s for both blocks, past the half hour it aims at.
+  The engine's formal proofs (about 13 minutes) and mutants are the
+  largest parts besides the gate's own.
+- A slot that held an order before a reset must not be reused until that
+  order's end has come back, which the gate cannot check. The specification
+  states the rule for the strategy.
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL of both blocks, the file lists `adm.f` and `adm_risk.f`, shared include files (`adm_defs.vh`, `adm_risk_defs.vh`), `checkers/` bound checkers (`checkers.f`, `risk_checkers.f`), `macros/` simulation model of the register-file macro |
+| `dv/` | the engine's reference model (`model/`), testbench (`tb/`), top-level tests (`tests/`) and unit benches (`unit/`); the gate's model, testbench and tests (`risk/`); coverage and mutants of both |
+| `formal/` | SymbiYosys proofs of the engine at four groups and of the gate at small sizes |
+| `syn/` | timing constraints and layout settings |
+| `sw/` | C register headers (`adm_regs.h`, `adm_risk_regs.h`) |
+| `tools/` | everything that names the simulator, synthesis, the router and the equivalence checker (see `tools/README.rst`) |
+
+## Building and testing
+
+The test command is
+
+    make ci
+
+which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` for
+the engine and `lint-risk`, `elab-risk`, `test-risk`, `coverage-risk`,
+`formal-risk` and `mutants-risk` for the gate. `.ci/run` installs the
+Python packages (cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest) and
+then runs it. It took 2,242 s (`make ci` alone, 37 minutes) on a clean clone here, past the half hour it aims at for both blocks together. Tests, coverage and mutants already run on every core (`JOBS` is the core count), the gate's proofs four at a time and the engine's two at a time. `make synth`, `make synth-risk`,
+`make pnr`, `make equiv` and `make gate-sim` run outside CI, and so do the
+equivalence proofs of the proved mutants (`dv/mutants/eqy/prove.py`).
+`tools/README.rst` says which tool runs each step.
