@@ -108,13 +108,19 @@ def main():
     build = os.path.abspath(options.build)
 
     rows = {row["id"]: row for row in read_table(options.table)}
-    faults = read_faults(os.path.join(HERE, "faults.tsv")) if options.fail_checks else {}
+    # The engine's and the gate's second faults, each in its own file
+    faults = {}
+    if options.fail_checks:
+        for name in ("faults.tsv", "risk_faults.tsv"):
+            faults.update(read_faults(os.path.join(HERE, name)))
     configs = sorted(glob.glob(os.path.join(HERE, "*.eqy")))
+    # Without ids, every proof of the rows in the given table
+    configs = [path for path in configs if os.path.basename(path)[:-4] in rows]
     if options.only:
         configs = [path for path in configs if os.path.basename(path)[:-4] in options.only]
         unknown = set(options.only) - {os.path.basename(path)[:-4] for path in configs}
         if unknown:
-            print(f"no proof for: {' '.join(sorted(unknown))}")
+            print(f"no proof in this table for: {' '.join(sorted(unknown))}")
             return 1
     failures = 0
     supports = {}
@@ -128,12 +134,8 @@ def main():
 
     for config in configs:
         key = os.path.basename(config)[:-4]
-        if key not in rows:
-            print(f"{key:10} no such row in the table")
-            failures += 1
-            continue
         if options.fail_checks and key not in faults:
-            print(f"{key:10} no second fault in faults.tsv")
+            print(f"{key:10} no second fault in faults.tsv or risk_faults.tsv")
             failures += 1
             continue
         with open(config) as handle:
