@@ -180,10 +180,11 @@ risk_size = $(or $(RISK_SIZE.$(1)),$(RISK_GROUPS) $(RISK_SLOTS))
 # The GROUP and SLOT_RANGE codes need field values past the instance, which
 # the product size cannot give
 RISK_SIZE.test_checks := 12 256
-risk_job = '$(1)|dv/risk/tests/$(1).py|$(RISK_TOP)|$(call seed_of,$(1))|$(call sim_param,GROUPS,$(word 1,$(call risk_size,$(1)))) $(call sim_param,SLOTS,$(word 2,$(call risk_size,$(1)))) $(ARGS.$(1))'
+risk_size_args = $(call sim_param,GROUPS,$(word 1,$(call risk_size,$(1)))) $(call sim_param,SLOTS,$(word 2,$(call risk_size,$(1))))
+risk_job = '$(1)|dv/risk/tests/$(1).py|$(RISK_TOP)|$(call seed_of,$(1))|$(call risk_size_args,$(1)) $(ARGS.$(1))'
 # Gate modules that run once more from a random start state
 RISK_RANDOM_INIT_TESTS := $(filter test_reset,$(RISK_TESTS))
-risk_random_init_job = '$(1)_random_init|dv/risk/tests/$(1).py|$(RISK_TOP)|$(call seed_of,$(1))|$(call sim_param,GROUPS,$(word 1,$(call risk_size,$(1)))) $(call sim_param,SLOTS,$(word 2,$(call risk_size,$(1)))) $(call sim_random_init,$(RANDOM_INIT_SEED),$(RISK_TOP))'
+risk_random_init_job = '$(1)_random_init|dv/risk/tests/$(1).py|$(RISK_TOP)|$(call seed_of,$(1))|$(call risk_size_args,$(1)) $(call sim_random_init,$(RANDOM_INIT_SEED),$(RISK_TOP))'
 
 RISK_TEST_JOBS := $(foreach test,$(RISK_TESTS),$(call risk_job,$(test))) \
 	$(foreach test,$(RISK_RANDOM_INIT_TESTS),$(call risk_random_init_job,$(test))) \
