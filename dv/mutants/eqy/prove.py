@@ -114,8 +114,10 @@ def main():
         for name in ("faults.tsv", "risk_faults.tsv"):
             faults.update(read_faults(os.path.join(HERE, name)))
     configs = sorted(glob.glob(os.path.join(HERE, "*.eqy")))
-    # Without ids, every proof of the rows in the given table
-    configs = [path for path in configs if os.path.basename(path)[:-4] in rows]
+    # Each table has its own id prefix, so a run takes the proofs of that
+    # prefix, and one whose row has left the table still fails below
+    prefixes = {key[0] for key in rows}
+    configs = [path for path in configs if os.path.basename(path)[0] in prefixes]
     if options.only:
         configs = [path for path in configs if os.path.basename(path)[:-4] in options.only]
         unknown = set(options.only) - {os.path.basename(path)[:-4] for path in configs}
@@ -134,6 +136,10 @@ def main():
 
     for config in configs:
         key = os.path.basename(config)[:-4]
+        if key not in rows:
+            print(f"{key:10} no such row in the table")
+            failures += 1
+            continue
         if options.fail_checks and key not in faults:
             print(f"{key:10} no second fault in faults.tsv or risk_faults.tsv")
             failures += 1
