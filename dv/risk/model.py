@@ -323,8 +323,9 @@ class RiskModel:
         assert 2 <= slots <= 1024 and slots & (slots - 1) == 0
         self.groups = groups
         self.slots = slots
-        self.kill_in_level = 0
+        self.kill_in_pin = 0
         self.reset()
+        self.held = False
 
     def reset(self):
         self.slot = [Slot() for _ in range(self.slots)]
@@ -348,11 +349,11 @@ class RiskModel:
         self.reference = EngineModel(groups=self.groups)
         self.ref_head = None
 
-        # A kill_in change still on its way through the synchronizer
-        # survives reset, because the pin keeps its level
-        self.pending = [event for event in getattr(self, 'pending', [])
-                        if event[3] == self._set_kill_in]
-        heapq.heapify(self.pending)
+        # Reset clears the kill_in synchronizer, drops a change still on its
+        # way through it and holds it clear until reset_end
+        self.kill_in_level = 0
+        self.held = True
+        self.pending = []
         self.sequence = 0
         self.edge = None
         self.last_transaction = None
@@ -366,6 +367,8 @@ class RiskModel:
         self.sequence += 1
 
     def _call(self, edge):
+        if self.held:
+            raise ModelError(f'call at edge {edge} before reset_end')
         if self.edge is not None and edge < self.edge:
             raise ModelError(f'call at edge {edge} after edge {self.edge}')
         if self.applied_to is not None and edge < self.applied_to:
@@ -662,9 +665,23 @@ class RiskModel:
     # Kill request
 
     def kill_in(self, edge, level):
+        """The pin's level first sampled at edge. In reset only the pin is
+        kept, because the synchronizer is held clear."""
+        self.kill_in_pin = int(bool(level))
+        if self.held:
+            return
         self._call(edge)
         self._schedule(edge + KILL_IN_DELAY, PRIORITY_KILL_IN,
-                       self._set_kill_in, int(bool(level)))
+                       self._set_kill_in, self.kill_in_pin)
+
+    def reset_end(self, edge):
+        """First edge at which rst is sampled low. The synchronizer samples
+        the pin again there."""
+        self.held = False
+        self._call(edge)
+        if self.kill_in_pin:
+            self._schedule(edge + KILL_IN_DELAY, PRIORITY_KILL_IN,
+                           self._set_kill_in, 1)
 
     def _set_kill_in(self, edge, level):
         self.kill_in_level = level

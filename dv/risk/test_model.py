@@ -306,6 +306,90 @@ def test_kill_sources(bench):
     assert bench.new(3, 0, 0, BUY, 1) == reason('KILL')
 
 
+def test_kill_in_held_through_reset(bench):
+    k = bench.edge
+    bench.model.kill_in(k, 1)
+    assert bench.model.read(STATUS, edge=k + 1) == (0x8, OKAY)
+
+    # Reset at r..r+2 clears the synchronizer while the pin stays high
+    r = k + 2
+    bench.model.reset()
+    assert bench.model.read(STATUS, edge=r + 1) == (0, OKAY)
+    end = r + 3
+    bench.model.reset_end(end)
+
+    # The pin is sampled again at end and seen from end + 1. CONTROL.KILL,
+    # set by reset, is cleared by a write at end.
+    assert bench.model.read(STATUS, edge=end) == (0, OKAY)
+    bench.model.write(end, CONTROL, 0)
+    kind, beat = bench.model.order(end, order_beat(NEW, 0, 0, 0, BUY, 0, 1))
+    assert decode_reject(beat)['reason'] == reason('KILL')
+    assert bench.model.read(STATUS, edge=end + 1) == (0x8, OKAY)
+    assert bench.model.read(CONTROL, edge=end + 1) == (0, OKAY)
+    kind, beat = bench.model.order(end + 1,
+                                   order_beat(NEW, 0, 0, 0, BUY, 0, 1))
+    assert decode_reject(beat)['reason'] == reason('KILL')
+
+    # Falling, first sampled low at end + 2. Reset left G_MAX_QTY at 0.
+    bench.model.kill_in(end + 2, 0)
+    kind, beat = bench.model.order(end + 2,
+                                   order_beat(NEW, 0, 0, 0, BUY, 0, 1))
+    assert decode_reject(beat)['reason'] == reason('KILL')
+    assert bench.model.read(STATUS, edge=end + 2) == (0x8, OKAY)
+    kind, beat = bench.model.order(end + 3,
+                                   order_beat(NEW, 0, 0, 0, BUY, 0, 1))
+    assert decode_reject(beat)['reason'] == reason('MAX_QTY')
+    assert bench.model.read(STATUS, edge=end + 3) == (0, OKAY)
+
+
+def test_kill_in_changes_in_reset():
+    bench = Bench()
+    bench.write(CONTROL, 0)
+
+    # A rise sampled at r - 1 is due at r, where reset drops it. The pin
+    # is sampled again at the end of the reset.
+    r = bench.edge + 1
+    bench.model.kill_in(r - 1, 1)
+    bench.model.reset()
+    assert bench.model.read(STATUS, edge=r) == (0, OKAY)
+    bench.model.reset_end(r + 2)
+    assert bench.model.read(STATUS, edge=r + 2) == (0, OKAY)
+    assert bench.model.read(STATUS, edge=r + 3) == (0x8, OKAY)
+
+    # A pulse inside the reset never shows
+    bench.model.kill_in(r + 5, 0)
+    r = r + 10
+    bench.model.reset()
+    bench.model.kill_in(r + 1, 1)
+    bench.model.kill_in(r + 2, 0)
+    end = r + 4
+    bench.model.reset_end(end)
+    bench.model.write(end, CONTROL, 0)
+    assert bench.model.read(STATUS, edge=end + 1) == (0, OKAY)
+    kind, beat = bench.model.order(end + 1,
+                                   order_beat(NEW, 0, 0, 0, BUY, 0, 1))
+    assert decode_reject(beat)['reason'] == reason('MAX_QTY')
+
+    # A rise inside the reset is seen one edge after the reset ends, not
+    # one edge after its own sampling edge
+    r = end + 10
+    bench.model.reset()
+    bench.model.kill_in(r + 1, 1)
+    end = r + 4
+    bench.model.reset_end(end)
+    bench.model.write(end, CONTROL, 0)
+    assert bench.model.read(STATUS, edge=end) == (0, OKAY)
+    assert bench.model.read(STATUS, edge=end + 1) == (0x8, OKAY)
+    kind, beat = bench.model.order(end + 1,
+                                   order_beat(NEW, 0, 0, 0, BUY, 0, 1))
+    assert decode_reject(beat)['reason'] == reason('KILL')
+
+    # Nothing but kill_in is taken in reset
+    bench.model.reset()
+    with pytest.raises(ModelError):
+        bench.model.order(end + 10, order_beat(NEW, 0, 0, 0, BUY, 0, 1))
+
+
 def test_kill_on_error_distance(bench):
     bench.write(CONTROL, 2)
     x = bench.edge
@@ -661,6 +745,7 @@ def test_throttle_off_and_empty(bench):
 
     # Reset leaves the throttle off
     bench.model.reset()
+    bench.model.reset_end(bench.edge)
     bench.write(CONTROL, 0)
     configure(bench, 0)
     assert bench.new(0, 0, 0, BUY, 1) == 0
