@@ -616,6 +616,7 @@ class RiskEnv:
         if self.in_reset:
             self.in_reset = False
             self.reset_end = edge
+            self.model.reset_end(edge)
 
         order_hs = sample["s_order_valid"] and sample["s_order_ready"]
         exec_hs = sample["s_exec_valid"] and sample["s_exec_ready"]
@@ -686,7 +687,8 @@ class RiskEnv:
 
     def _sample_kill_in(self, edge, sample):
         """kill_in at the first edge that samples its new level. The pin is
-        sampled in reset too, as its level outlives a reset of the gate."""
+        followed in reset too, as its level outlives a reset of the gate,
+        and the model samples it again when the reset ends."""
         if sample["kill_in"] != self._kill_level:
             self._kill_level = sample["kill_in"]
             self.model.kill_in(edge, self._kill_level)
