@@ -167,3 +167,96 @@ async def test_first_cycle_after_reset(dut):
     assert handle.reason == REASON_KILL
     await env.quiesce()
     env.finish()
+
+
+@cocotb.test(timeout_time=cycles(40000), timeout_unit="ns")
+async def test_kill_in_through_reset(dut):
+    """kill_in held high through a reset. Orders are offered in every cycle
+    from the first one after the reset, and STATUS is read once per reset at
+    a growing distance from its end. Then kill_in falls under orders, with
+    STATUS read at a growing distance from the fall."""
+    env = await open_env(dut, seed=34, emulator=False)
+    group = 4
+    status = {}
+
+    # Expected STATUS at every edge, taken before later transactions move
+    # the model on
+    def record(edge):
+        status[edge] = env.model.read(beats.STATUS, edge)[0]
+
+    env.on_edge(record)
+    plan = {}
+    env.on_edge(lambda edge: env.set_kill_in(plan.pop(edge)) if edge in plan else None)
+
+    def orders_from(first, count):
+        return [env.send_order(NEW, slot, group, 0, BUY, 0, 1, at=first if slot == 0 else None)
+                for slot in range(count)]
+
+    async def judged(handles, first, need, what):
+        for handle in handles:
+            await handle.wait()
+            assert handle.accepted and not handle.lost, f"{what}: {handle.fields} lost"
+        edges = [handle.edge for handle in handles]
+        assert edges == list(range(first, first + len(handles))), \
+            f"{what}: orders taken at {edges}, not one per cycle from edge {first}"
+        for handle in handles:
+            want = need(handle.edge)
+            got = beats.REASONS[handle.reason]
+            assert got == want, f"{what}: order at edge {handle.edge} gives {got} in the model, " \
+                                f"the case needs {want}"
+
+    def check_read(rdata, rresp, edges, need, what):
+        edge = edges["ar"]
+        want = beats.STATUS_KILL_IN if need(edge) else 0
+        assert status[edge] == want, \
+            f"{what}: STATUS read at edge {edge} is {status[edge]:#x} in the model, the case needs {want:#x}"
+        assert rresp == beats.RESP_OKAY and rdata == want, \
+            f"{what}: STATUS read with AR at edge {edge} returned {rdata:#x}, expected {want:#x}"
+
+    env.set_kill_in(1)
+    await env.wait_cycles(4)
+    for distance in range(4):
+        # Reset with the pin high. The order at the end sees the CONTROL.KILL
+        # that reset sets. In the first pass the write at the end clears it,
+        # so the later orders see only kill_in.
+        changes = len(env.kill_changes)
+        end = env.begin_reset(cycles=3)
+        handles = orders_from(end, 8)
+        if distance == 0:
+            access = cocotb.start_soon(env.access_raw(write=(beats.CONTROL, 0), read=beats.STATUS, at=end))
+        else:
+            access = cocotb.start_soon(env.access_raw(read=beats.STATUS, at=end + distance))
+        bresp, rdata, rresp, edges = await access
+        assert len(env.kill_changes) == changes and env.kill_changes[-1][1] == 1, "kill_in moved in the reset"
+        what = f"reset ending at edge {end}"
+        assert edges["ar"] == end + distance, f"{what}: STATUS read taken at edge {edges['ar']}"
+        check_read(rdata, rresp, edges, lambda edge: edge >= end + 1, what)
+        if distance == 0:
+            assert max(edges["aw"], edges["w"]) == end, f"{what}: CONTROL write taken at {edges}"
+            assert bresp == beats.RESP_OKAY
+        else:
+            await env.write_reg(beats.CONTROL, 0)
+        await judged(handles, end, lambda edge: "KILL", what)
+
+        # Fall driven just after edge fall - 1, so first sampled low at fall
+        await env.quiesce()
+        start = env.edge + 10
+        fall = start + 4
+        plan[fall - 1] = 0
+        handles = orders_from(start, 10)
+        access = cocotb.start_soon(env.access_raw(read=beats.STATUS, at=fall - 1 + distance))
+        bresp, rdata, rresp, edges = await access
+        assert env.kill_changes[-1] == (fall, 0), f"kill_in fell at {env.kill_changes[-1]}, planned {fall}"
+        what = f"kill_in first sampled low at edge {fall}"
+        assert edges["ar"] == fall - 1 + distance, f"{what}: STATUS read taken at edge {edges['ar']}"
+        check_read(rdata, rresp, edges, lambda edge: edge <= fall, what)
+        await judged(handles, start, lambda edge: "KILL" if edge <= fall else "MAX_QTY", what)
+
+        await env.quiesce()
+        env.set_kill_in(1)
+        await env.wait_cycles(4)
+
+    env.set_kill_in(0)
+    await env.quiesce()
+    await env.check_state(groups=[group])
+    env.finish()
