@@ -7,6 +7,7 @@ from risk.beats import BUY, CANCEL, FILL, NEW, OUT, SELL
 from risk.env import cycles, open_env
 
 STREAM = 40
+STATUS_UNEXPECTED = 1 << 1
 
 
 async def outcome(handle):
@@ -296,4 +297,81 @@ async def test_reset_sets_kill(dut):
         assert verdict(handle) == "order"
     await env.quiesce()
     await env.check_state(groups=[group])
+    env.finish()
+
+
+@cocotb.test(timeout_time=cycles(60000), timeout_unit="ns")
+async def test_error_kill_meets_kill_on_error_write(dut):
+    """An unexpected report accepted at X, whose error kill falls at X + 5,
+    against a write of CONTROL that sets or clears KILL_ON_ERROR and takes
+    effect at X + 4, X + 5 or X + 6. Orders follow the report in every
+    cycle."""
+    env = await open_env(dut, seed=67, emulator=False)
+    slots = Slots()
+    group, other = 9, 10
+    irq = {}
+    model_irq = {}
+
+    def record(edge):
+        irq[edge] = env.sample["irq"]
+        model_irq[edge] = env.model.irq(edge)
+
+    env.on_edge(record)
+    await env.write_reg(beats.IRQ_ENABLE, STATUS_UNEXPECTED)
+
+    for old, new in ((0, beats.CONTROL_KILL_ON_ERROR), (beats.CONTROL_KILL_ON_ERROR, 0)):
+        for offset in (-1, 0, 1):
+            await env.write_reg(beats.CONTROL, old)
+            await env.write_reg(beats.STATUS, 0x7)
+            await env.quiesce()
+            assert not env.sample["irq"], "irq high before the case"
+            unexpected = env.model.read(beats.UNEXPECTED, env.edge)[0]
+
+            x = env.edge + 12
+            effect = x + 5 + offset
+            report = env.send_report(OUT, 900, other, 2, BUY, at=x)
+            handles = stream(env, slots, group, count=10, at=x + 1)
+            access = cocotb.start_soon(env.access_raw(write=(beats.CONTROL, new), at=effect - 1))
+            bresp, _, _, edges = await access
+            await outcome(report)
+            for handle in handles:
+                await outcome(handle)
+            await env.quiesce()
+
+            what = f"KILL_ON_ERROR {old >> 1} to {new >> 1} taking effect at X {effect - x:+d}"
+            assert report.edge == x, f"{what}: report taken at {report.edge}, planned {x}"
+            assert report.flags & (beats.FLAG_UNEXPECTED >> 27), f"{what}: {report.fields} not unexpected"
+            assert max(edges["aw"], edges["w"]) + 1 == effect and bresp == beats.RESP_OKAY, \
+                f"{what}: CONTROL write taken at {edges}, resp {bresp}"
+            assert [handle.edge for handle in handles] == list(range(x + 1, x + 11)), \
+                f"{what}: orders taken at {[handle.edge for handle in handles]}"
+
+            # The value in force just before X + 5 decides. A write at X + 5
+            # loses to the kill, one at X + 6 clears it again.
+            judged = new if effect <= x + 4 else old
+            latched = bool(judged & beats.CONTROL_KILL_ON_ERROR)
+            held = latched and effect <= x + 5
+            for handle in handles:
+                killed = latched and handle.edge >= x + 5 and (held or handle.edge < effect)
+                want = "KILL" if killed else "order"
+                assert verdict(handle) == want, \
+                    f"{what}: order at X + {handle.edge - x} gives {verdict(handle)} in the model, " \
+                    f"the case needs {want}"
+            control = new | (beats.CONTROL_KILL if held else 0)
+            assert env.model.read(beats.CONTROL, env.edge)[0] == control, f"{what}: model CONTROL"
+            assert await env.read_reg(beats.CONTROL, check=True) == control, f"{what}: CONTROL"
+            assert await env.read_reg(beats.STATUS, check=True) == STATUS_UNEXPECTED, f"{what}: STATUS"
+            assert await env.read_reg(beats.UNEXPECTED, check=True) == unexpected + 1, f"{what}: UNEXPECTED"
+
+            # The pin sampled for edge N shows the status left by edge N - 1,
+            # so irq rises at X + 6 after the unexpected bit set at X + 5
+            assert not model_irq[x + 4] and model_irq[x + 5], f"{what}: model irq"
+            for edge in range(x, max(irq) + 1):
+                assert irq[edge] == model_irq[edge - 1], \
+                    f"{what}: irq sampled {irq[edge]} at X + {edge - x}, the model gives {int(model_irq[edge - 1])}"
+
+    await env.write_reg(beats.CONTROL, 0)
+    await env.write_reg(beats.STATUS, 0x7)
+    await env.quiesce()
+    await env.check_state(groups=[group, other])
     env.finish()
