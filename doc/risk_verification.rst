@@ -18,7 +18,11 @@ calls come in this order: register writes, reference beats, ``kill_in``
 samples, and then the one order or report taken there. The model applies the
 distances of the specification's "Acceptance order and timing" table itself,
 so a register write whose later AW or W handshake is at edge *H* is seen by
-an order at *H* + 1 and not by one at *H*. ``dv/risk/test_model.py`` checks
+an order at *H* + 1 and not by one at *H*. A reset empties the model and
+holds its ``kill_in`` synchronizer at 0 until ``reset_end`` names the first
+edge at which ``rst`` is sampled low. The synchronizer samples the pin again
+at that edge, so with ``kill_in`` held high through a reset, ``STATUS`` bit 3
+and the kill come back one edge after it. ``dv/risk/test_model.py`` checks
 the model on worked cases with pytest.
 
 Testbench
@@ -35,7 +39,13 @@ strategy and order entry are not reset with it. ``s_axil`` is driven by the
 cocotbext-axi ``AxiLiteMaster``, and for accesses that must start at an
 exact edge the environment drives the channels itself. ``kill_in`` changes
 only just after an edge, and the first edge that samples the new level is
-passed to the model.
+passed to the model, as is the first edge after every reset.
+
+Two timings are not fixed by the specification, and the tests judge them
+as follows. A register read that meets a change returns the state that an
+order accepted at the read's AR handshake edge would see. The ``irq`` level sampled for edge *N*
+is that of the ``STATUS`` bits left by edge *N* − 1, so an error counted at
+*X* + 5 shows on ``irq`` from the sample for *X* + 6.
 
 The monitors also check the port rules below at every edge. A broken rule
 fails the test at once.
@@ -131,8 +141,12 @@ seconds of wall-clock time.
    * - ``test_reset``
      - reset alone, reset in mid-traffic with open orders followed by fills
        on unknown slots, cancels, a position load racing fills and orders
-       rejected until the kill is cleared, and a transfer on every port in
-       the first cycle after a reset
+       rejected until the kill is cleared, a transfer on every port in
+       the first cycle after a reset, and ``kill_in`` held high through a
+       reset with an order in every cycle from the first one after it, a
+       ``STATUS`` read at each of the first four edges after it, and the
+       same reads and orders around the edge that first samples
+       ``kill_in`` low
    * - ``test_random``
      - four fixed seeds of 20,000 cycles with orders biased to ten slots and
        a few legs, the emulator answering with errors injected, reference
@@ -151,7 +165,12 @@ seconds of wall-clock time.
      - lowered limits, replaces after an overfill, back-to-back orders on one
        leg, shared legs of spreads and outrights
    * - ``test_kill``
-     - each kill source and the first order that sees it
+     - each kill source and the first order that sees it, and an unexpected
+       report whose error kill falls at *X* + 5 against a write that sets
+       or clears ``KILL_ON_ERROR`` and takes effect at *X* + 4, *X* + 5 or
+       *X* + 6, with orders in every cycle after the report and ``irq`` at
+       every edge, then ``CONTROL``, ``STATUS`` and the ``UNEXPECTED``
+       counter
    * - ``test_reference``
      - reference group states, gaps, snapshots, framing and the distance
        from a tail to the first order that sees it
