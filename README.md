@@ -284,18 +284,12 @@ read and write port. It has not been laid out.
   attempts at prepare (one-hot picks in the slot unit, folded negations in
   the exposure sums) did not make it reliably positive, so the gate is
   synthesized with the timing-first goal, at about 4% more area.
-- The reference model keeps the synchronized `kill_in` level through a
-  reset, where the specification says the synchronizer restarts from 0. The
-  tests hold `kill_in` low around every reset, so no test depends on the
-  difference, and it only shows in `STATUS` bit 3 for two cycles.
 - The two formal properties that need the whole slot table, the open
   quantities equal to the sum of the reservations and a passed order never
   leaving a raised leg past its limit, are searched only 8 cycles deep from
   reset at two groups and four slots (every back-to-back pair from an empty
   gate). Their k-induction did not close in 13 minutes. Both are also bound
   assertions that run in every gate test.
-- The race between an error's kill and a write of `KILL_ON_ERROR` at one edge
-  is checked by the model's own tests only, not at the ports.
 - `make ci` takes 2,242 s for both blocks, past the half hour it aims at.
   The engine's formal proofs (about 13 minutes) and mutants are the
   largest parts besides the gate's own.
