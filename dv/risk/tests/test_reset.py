@@ -169,6 +169,64 @@ async def test_first_cycle_after_reset(dut):
     env.finish()
 
 
+def record_status(env):
+    """Expected STATUS at every edge, taken before later transactions move
+    the model on."""
+    status = {}
+
+    def record(edge):
+        status[edge] = env.model.read(beats.STATUS, edge)[0]
+
+    env.on_edge(record)
+    return status
+
+
+def orders_from(env, group, first, count):
+    """NEWs of quantity 1 offered one per cycle from edge first."""
+    return [env.send_order(NEW, slot, group, 0, BUY, 0, 1, at=first if slot == 0 else None)
+            for slot in range(count)]
+
+
+async def judge_orders(handles, first, need, what):
+    for handle in handles:
+        await handle.wait()
+        assert handle.accepted and not handle.lost, f"{what}: {handle.fields} lost"
+    edges = [handle.edge for handle in handles]
+    assert edges == list(range(first, first + len(handles))), \
+        f"{what}: orders taken at {edges}, not one per cycle from edge {first}"
+    for handle in handles:
+        want = need(handle.edge)
+        got = beats.REASONS[handle.reason]
+        assert got == want, f"{what}: order at edge {handle.edge} gives {got} in the model, " \
+                            f"the case needs {want}"
+
+
+def check_status_read(status, access, need, what):
+    _, rdata, rresp, edges = access
+    edge = edges["ar"]
+    want = beats.STATUS_KILL_IN if need(edge) else 0
+    assert status[edge] == want, \
+        f"{what}: STATUS read at edge {edge} is {status[edge]:#x} in the model, the case needs {want:#x}"
+    assert rresp == beats.RESP_OKAY and rdata == want, \
+        f"{what}: STATUS read with AR at edge {edge} returned {rdata:#x}, expected {want:#x}"
+
+
+async def read_after_reset(env, end, distance):
+    """A STATUS read distance edges after the reset ends. With distance 0
+    a write clearing CONTROL is offered with it."""
+    if distance == 0:
+        access = await env.access_raw(write=(beats.CONTROL, 0), read=beats.STATUS, at=end)
+        bresp, _, _, edges = access
+        assert max(edges["aw"], edges["w"]) == end and bresp == beats.RESP_OKAY, \
+            f"reset ending at edge {end}: CONTROL write taken at {edges}, resp {bresp}"
+    else:
+        access = await env.access_raw(read=beats.STATUS, at=end + distance)
+        await env.write_reg(beats.CONTROL, 0)
+    assert access[3]["ar"] == end + distance, \
+        f"reset ending at edge {end}: STATUS read taken at edge {access[3]['ar']}"
+    return access
+
+
 @cocotb.test(timeout_time=cycles(40000), timeout_unit="ns")
 async def test_kill_in_through_reset(dut):
     """kill_in held high through a reset. Orders are offered in every cycle
@@ -177,41 +235,9 @@ async def test_kill_in_through_reset(dut):
     STATUS read at a growing distance from the fall."""
     env = await open_env(dut, seed=34, emulator=False)
     group = 4
-    status = {}
-
-    # Expected STATUS at every edge, taken before later transactions move
-    # the model on
-    def record(edge):
-        status[edge] = env.model.read(beats.STATUS, edge)[0]
-
-    env.on_edge(record)
+    status = record_status(env)
     plan = {}
     env.on_edge(lambda edge: env.set_kill_in(plan.pop(edge)) if edge in plan else None)
-
-    def orders_from(first, count):
-        return [env.send_order(NEW, slot, group, 0, BUY, 0, 1, at=first if slot == 0 else None)
-                for slot in range(count)]
-
-    async def judged(handles, first, need, what):
-        for handle in handles:
-            await handle.wait()
-            assert handle.accepted and not handle.lost, f"{what}: {handle.fields} lost"
-        edges = [handle.edge for handle in handles]
-        assert edges == list(range(first, first + len(handles))), \
-            f"{what}: orders taken at {edges}, not one per cycle from edge {first}"
-        for handle in handles:
-            want = need(handle.edge)
-            got = beats.REASONS[handle.reason]
-            assert got == want, f"{what}: order at edge {handle.edge} gives {got} in the model, " \
-                                f"the case needs {want}"
-
-    def check_read(rdata, rresp, edges, need, what):
-        edge = edges["ar"]
-        want = beats.STATUS_KILL_IN if need(edge) else 0
-        assert status[edge] == want, \
-            f"{what}: STATUS read at edge {edge} is {status[edge]:#x} in the model, the case needs {want:#x}"
-        assert rresp == beats.RESP_OKAY and rdata == want, \
-            f"{what}: STATUS read with AR at edge {edge} returned {rdata:#x}, expected {want:#x}"
 
     env.set_kill_in(1)
     await env.wait_cycles(4)
@@ -221,42 +247,69 @@ async def test_kill_in_through_reset(dut):
         # so the later orders see only kill_in.
         changes = len(env.kill_changes)
         end = env.begin_reset(cycles=3)
-        handles = orders_from(end, 8)
-        if distance == 0:
-            access = cocotb.start_soon(env.access_raw(write=(beats.CONTROL, 0), read=beats.STATUS, at=end))
-        else:
-            access = cocotb.start_soon(env.access_raw(read=beats.STATUS, at=end + distance))
-        bresp, rdata, rresp, edges = await access
+        handles = orders_from(env, group, end, 8)
+        access = await read_after_reset(env, end, distance)
         assert len(env.kill_changes) == changes and env.kill_changes[-1][1] == 1, "kill_in moved in the reset"
         what = f"reset ending at edge {end}"
-        assert edges["ar"] == end + distance, f"{what}: STATUS read taken at edge {edges['ar']}"
-        check_read(rdata, rresp, edges, lambda edge: edge >= end + 1, what)
-        if distance == 0:
-            assert max(edges["aw"], edges["w"]) == end, f"{what}: CONTROL write taken at {edges}"
-            assert bresp == beats.RESP_OKAY
-        else:
-            await env.write_reg(beats.CONTROL, 0)
-        await judged(handles, end, lambda edge: "KILL", what)
+        check_status_read(status, access, lambda edge: edge >= end + 1, what)
+        await judge_orders(handles, end, lambda edge: "KILL", what)
 
         # Fall driven just after edge fall - 1, so first sampled low at fall
         await env.quiesce()
         start = env.edge + 10
         fall = start + 4
         plan[fall - 1] = 0
-        handles = orders_from(start, 10)
-        access = cocotb.start_soon(env.access_raw(read=beats.STATUS, at=fall - 1 + distance))
-        bresp, rdata, rresp, edges = await access
+        handles = orders_from(env, group, start, 10)
+        access = await env.access_raw(read=beats.STATUS, at=fall - 1 + distance)
         assert env.kill_changes[-1] == (fall, 0), f"kill_in fell at {env.kill_changes[-1]}, planned {fall}"
         what = f"kill_in first sampled low at edge {fall}"
-        assert edges["ar"] == fall - 1 + distance, f"{what}: STATUS read taken at edge {edges['ar']}"
-        check_read(rdata, rresp, edges, lambda edge: edge <= fall, what)
-        await judged(handles, start, lambda edge: "KILL" if edge <= fall else "MAX_QTY", what)
+        assert access[3]["ar"] == fall - 1 + distance, f"{what}: STATUS read taken at edge {access[3]['ar']}"
+        check_status_read(status, access, lambda edge: edge <= fall, what)
+        await judge_orders(handles, start, lambda edge: "KILL" if edge <= fall else "MAX_QTY", what)
 
         await env.quiesce()
         env.set_kill_in(1)
         await env.wait_cycles(4)
 
     env.set_kill_in(0)
+    await env.quiesce()
+    await env.check_state(groups=[group])
+    env.finish()
+
+
+@cocotb.test(timeout_time=cycles(40000), timeout_unit="ns")
+async def test_kill_in_changes_in_reset(dut):
+    """kill_in rising inside a reset, and a pulse that starts and ends inside
+    one. The synchronizer is held clear, so the pin counts only from its
+    sample at the first edge after the reset."""
+    env = await open_env(dut, seed=35, emulator=False)
+    group = 5
+    status = record_status(env)
+
+    for pulse in (False, True):
+        for distance in (0, 1):
+            # A level set after edge e is first sampled at e + 2
+            end = env.begin_reset(cycles=6)
+            handles = orders_from(env, group, end, 8)
+            await env.wait_edge(end - 6)
+            env.set_kill_in(1)
+            if pulse:
+                await env.wait_edge(end - 4)
+                env.set_kill_in(0)
+            access = await read_after_reset(env, end, distance)
+            changes = [edge for edge, _ in env.kill_changes[-(1 + pulse):]]
+            assert all(end - 6 <= edge < end for edge in changes), \
+                f"kill_in sampled at {changes}, not inside the reset {end - 6}..{end - 1}"
+            what = f"{'pulse' if pulse else 'rise'} in the reset ending at edge {end}"
+            check_status_read(status, access, lambda edge: not pulse and edge >= end + 1, what)
+            cleared = [edge for edge, addr, _, _ in env.writes if addr == beats.CONTROL][-1] + 1
+            await judge_orders(handles, end,
+                               lambda edge: "MAX_QTY" if pulse and edge >= cleared else "KILL", what)
+
+            await env.quiesce()
+            env.set_kill_in(0)
+            await env.wait_cycles(4)
+
     await env.quiesce()
     await env.check_state(groups=[group])
     env.finish()
