@@ -144,9 +144,10 @@ seconds of wall-clock time.
        rejected until the kill is cleared, a transfer on every port in
        the first cycle after a reset, and ``kill_in`` held high through a
        reset with an order in every cycle from the first one after it, a
-       ``STATUS`` read at each of the first four edges after it, and the
+       ``STATUS`` read at each of the first four edges after it, the
        same reads and orders around the edge that first samples
-       ``kill_in`` low
+       ``kill_in`` low, and ``kill_in`` rising inside a reset or pulsing
+       wholly inside one
    * - ``test_random``
      - four fixed seeds of 20,000 cycles with orders biased to ten slots and
        a few legs, the emulator answering with errors injected, reference
