@@ -588,10 +588,17 @@ The following distances fix what an order accepted at edge *E* sees.
      - *J* + 5 ≤ *E*
 
 The counters and sticky ``STATUS`` bits of a transaction accepted at edge
-*X* change at edge *X* + 5, with its error kill, and ``irq`` follows them.
-``STATUS`` bit 3 follows ``kill_in`` at the distance of the table. Reset
-clears the ``kill_in`` synchronizer, so bit 3 reads 0 until ``kill_in`` has
-been sampled again.
+*X* change at edge *X* + 5, with its error kill, and ``irq`` changes at the
+same edge, so it is first seen high at edge *X* + 6. ``STATUS`` bit 3
+follows ``kill_in`` at the distance of the table. Reset clears the
+``kill_in`` synchronizer, and the first edge with ``rst`` low samples the
+pin again. So ``kill_in`` held high through a reset whose first edge with
+``rst`` low is *F* is first sampled at *K* = *F*, and bit 3 reads 0 until
+then.
+
+A ``STATUS`` read whose AR handshake is at edge *E* returns in bit 3 the
+level that an order accepted at *E* sees. In the case above a read at *F*
+returns bit 3 clear and one at *F* + 1 returns it set.
 
 A position adjustment whose write takes effect at edge *H* + 1 is accepted
 at that edge, and neither stream is accepted there. Its write response comes
