@@ -45,6 +45,9 @@ SKIP_RE = re.compile(
     r"for\b|if\s*\(\s*rst\s*\)|\)|\(|\.[a-zA-Z_]\w*\s*\()"
 )
 
+# The reset branch of a clocked block, begin on the same line or one statement
+RESET_RE = re.compile(r"^\s*if\s*\(\s*rst\s*\)\s*(begin\b)?(.*)$")
+
 CONTROL_RE = re.compile(
     r"state|valid|ready|pend|dirty|grant|req|busy|squash|commit|spec|launch|fire|stall|"
     r"ack|enable|_en\b|ptr|pointer|count|credit|deficit|lap|hold|sel|last|first|done|"
@@ -152,7 +155,39 @@ def pick_fault(code, seed):
     return rng.choice([new for each, new in choices if each == kind])
 
 
-def candidates(rtl_dir, block):
+def reset_branch_lines(text_lines):
+    """Line numbers inside the reset branch of a clocked block."""
+    inside = set()
+    depth = 0
+    for number, text in enumerate(text_lines, start=1):
+        code = strip_comment(text)
+        if depth == 0:
+            start = RESET_RE.match(code)
+            if not start:
+                continue
+            if not start.group(1):
+                # One statement on the same line, else the next line alone
+                if start.group(2).strip():
+                    inside.add(number)
+                else:
+                    depth = -1
+                continue
+            depth = 1
+            code = code[start.end():]
+        elif depth == -1:
+            inside.add(number)
+            depth = 0
+            continue
+        else:
+            inside.add(number)
+        for token in re.findall(r"\b(begin|end)\b", code):
+            depth += 1 if token == "begin" else -1
+            if depth == 0:
+                break
+    return inside
+
+
+def candidates(rtl_dir, block, skip_reset=False):
     lines = {"control": [], "datapath": []}
     for path in sorted(glob.glob(os.path.join(rtl_dir, block["include"]))):
         name = os.path.basename(path)
@@ -161,14 +196,18 @@ def candidates(rtl_dir, block):
         if block["skip"] and fnmatch.fnmatch(name, block["skip"]):
             continue
         with open(path) as handle:
-            for number, text in enumerate(handle, start=1):
-                code = strip_comment(text.rstrip("\n"))
-                if not code.strip() or SKIP_RE.match(code):
-                    continue
-                if not mutations(code):
-                    continue
-                kind = classify(code)
-                lines[kind].append(f"{name}:{number}")
+            text_lines = handle.read().splitlines()
+        reset_lines = reset_branch_lines(text_lines) if skip_reset else set()
+        for number, text in enumerate(text_lines, start=1):
+            code = strip_comment(text)
+            if number in reset_lines:
+                continue
+            if not code.strip() or SKIP_RE.match(code):
+                continue
+            if not mutations(code):
+                continue
+            kind = classify(code)
+            lines[kind].append(f"{name}:{number}")
     return lines
 
 
@@ -214,6 +253,8 @@ def main():
     parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2027)
+    parser.add_argument("--skip-reset", action="store_true",
+                        help="leave out every line in the reset branch of a clocked block")
     parser.add_argument("--dry-run", action="store_true", help="print the new rows only")
     options = parser.parse_args()
 
@@ -221,7 +262,7 @@ def main():
     taken = {(row["file"], row["old"].strip()) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     block = BLOCKS[options.block]
-    pool = candidates(options.rtl, block)
+    pool = candidates(options.rtl, block, options.skip_reset)
 
     added = []
     with tempfile.TemporaryDirectory() as scratch:
