@@ -417,3 +417,43 @@ async def test_cancel_under_kill(dut):
     await env.quiesce()
     await env.check_state(groups=[group])
     env.finish()
+
+
+@cocotb.test(timeout_time=cycles(30000), timeout_unit="ns")
+async def test_position_select_range(dut):
+    """POS_SELECT refuses a group past GROUPS and an expiration past 5, and
+    the leg reads and adjustments then stay on the leg selected before."""
+    env = await open_env(dut, seed=33, emulator=False)
+    needs_reduced_size(env)
+    group, exp = env.groups - 1, 3
+    await env.configure_group(group, long=5000, short=5000)
+
+    # Position, B and S of the leg all nonzero, the position negative
+    await order(env, NEW, 0, group, exp, BUY, 0, 700, "order")
+    await order(env, NEW, 1, group, exp, SELL, 0, 900, "order")
+    await report(env, FILL, 1, group, exp, SELL, 250)
+    await env.adjust(group, exp, -40)
+    await env.quiesce()
+    position, bought, sold = env.model.position(group, exp, env.edge)
+    assert position < 0 and bought and sold, f"leg holds {position}, {bought}, {sold}"
+
+    selected = beats.pos_select(group, exp)
+    refused = [(bad, exp) for bad in range(env.groups, 16)]
+    refused += [(group, 6), (group, 7), (15, 7), (0, 6)]
+    for bad_group, bad_exp in refused:
+        await env.write_reg(beats.POS_SELECT, beats.pos_select(bad_group, bad_exp),
+                            resp=beats.RESP_SLVERR)
+        value = await env.read_reg(beats.POS_SELECT, check=True)
+        assert value == selected, \
+            f"POS_SELECT reads {value:#x} after refusing group {bad_group} expiration {bad_exp}"
+        for addr in (beats.POS_LO, beats.POS_HI, beats.BUY_LO, beats.BUY_HI, beats.SELL_LO,
+                     beats.SELL_HI):
+            await env.read_reg(addr, check=True)
+
+    # An adjustment after a refused select moves the leg selected before
+    await env.write_reg(beats.POS_SELECT, beats.pos_select(group, 7), resp=beats.RESP_SLVERR)
+    await env.write_reg(beats.POS_ADJUST, 55)
+    await env.quiesce()
+    assert env.model.position(group, exp, env.edge)[0] == position + 55
+    await env.check_state(groups=[group])
+    env.finish()
