@@ -206,10 +206,13 @@ mutants:
 RISK_MUTANT_TABLE ?= dv/mutants/risk_mutants.tsv
 RISK_SURVIVORS := dv/mutants/risk_survivors.tsv
 
+# MUTANT_IDS runs only the rows named, for example MUTANT_IDS="R31 R32"
+MUTANT_IDS ?=
+
 mutants-risk:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants-risk --table $(RISK_MUTANT_TABLE) \
-	  --survivors $(RISK_SURVIVORS) $(RISK_TEST_JOBS)
+	  --survivors $(RISK_SURVIVORS) $(RISK_TEST_JOBS) $(if $(strip $(MUTANT_IDS)),--only $(MUTANT_IDS))
 
 # Full-size synthesis at the ASAP7 slow corner with the register file macros
 
