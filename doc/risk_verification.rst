@@ -145,8 +145,11 @@ seconds of wall-clock time.
        the second fits only if the first was rejected, and at least one
        order every two cycles with ``s_axis_exec`` valid in every cycle
    * - ``test_checks``
-     - every reject reason at its boundary and the check order, at 12 groups
-       and 256 slots
+     - every reject reason at its boundary and the check order, and
+       ``POS_SELECT`` writes naming a group past ``GROUPS`` or an expiration
+       past 5, which must be refused and leave position reads and
+       adjustments on the leg selected before, at 12 groups and 256 slots
+       (the only size with spare group codes)
    * - ``test_limits``
      - lowered limits, replaces after an overfill, back-to-back orders on one
        leg, shared legs of spreads and outrights
