@@ -107,3 +107,39 @@ gate-sim: $(GATE_NETLIST)
 	  $(PYTHON) dv/run_tests.py --jobs 1 --files $(abspath $(GATE_DIR)/netlist.f) \
 	  $(SIM_RUNNER_ARGS) --timeout 7200 --build $(GATE_DIR) \
 	  '$(GATE_TEST)|dv/tests/$(GATE_TEST).py|$(TOP)|$(call seed_of,$(GATE_TEST))|$(SIM_GATE_ARGS)'
+
+# gate-sim-risk: the synthesized risk gate from X, with the same cell models
+# and the register-file model behind its 16 macros. The netlist has no
+# parameters left, so a wrapper gives the testbench the product size.
+
+RISK_GATE_DIR := $(PNR_DIR)/gate-risk
+RISK_GATE_NETLIST := $(RISK_SYNTH_DIR)/$(RISK_TOP).v
+RISK_GATE_TB := dv/gate/adm_risk_gate_tb.v
+
+# test_limits drives every check up to the position limit at the product
+# size and uses the ports only. RISK_GATE_TEST_FILTER names a single case.
+RISK_GATE_TEST ?= test_limits
+RISK_GATE_TEST_FILTER ?=
+
+.PHONY: gate-sim-risk
+
+$(RISK_GATE_NETLIST):
+	$(MAKE) synth-risk
+
+# Both runs go ahead, and the target fails if either failed
+gate-sim-risk: $(RISK_GATE_NETLIST)
+	mkdir -p $(RISK_GATE_DIR)
+	printf '%s\n' +incdir+$(abspath rtl) $(abspath $(RISK_GATE_NETLIST)) $(abspath $(MACRO_MODEL)) \
+	  $(ASAP7_CELL_MODELS) $(abspath $(RISK_GATE_TB)) > $(RISK_GATE_DIR)/netlist.f
+	@grep -c '^ *fakeregfile_128x64 ' $(RISK_GATE_NETLIST) | sed 's/^/register-file macros in the netlist: /'
+	@failed=0; \
+	$(PYTHON) dv/run_tests.py --jobs 1 --files $(abspath $(RISK_GATE_DIR)/netlist.f) \
+	  $(SIM_RUNNER_ARGS) --timeout 3000 --build $(RISK_GATE_DIR) \
+	  'gate_risk_reset|dv/gate/test_gate_risk_reset.py|adm_risk_gate_tb|$(SEED_DEFAULT)|$(SIM_GATE_ARGS)' \
+	  || failed=1; \
+	$(if $(RISK_GATE_TEST_FILTER),COCOTB_TEST_FILTER='$(RISK_GATE_TEST_FILTER)') \
+	  $(PYTHON) dv/run_tests.py --jobs 1 --files $(abspath $(RISK_GATE_DIR)/netlist.f) \
+	  $(SIM_RUNNER_ARGS) --timeout 7200 --build $(RISK_GATE_DIR) \
+	  '$(RISK_GATE_TEST)|dv/risk/tests/$(RISK_GATE_TEST).py|adm_risk_gate_tb|$(call seed_of,$(RISK_GATE_TEST))|$(SIM_GATE_ARGS)' \
+	  || failed=1; \
+	exit $$failed
