@@ -214,6 +214,50 @@ They only read, so a test behaves the same with them.
        by reset or set by an error, or while ``kill_in`` is high, and a
        ``GROUP_KILL`` reject
 
+Synthesized netlist
+-------------------
+
+``make gate-sim-risk`` runs the netlist of ``make synth-risk`` in the
+simulator with the PDK's cell models and the register-file model behind its
+16 macros, without timing. Every flop and every RAM word starts unknown. The
+bound checkers stay out, because none of the signals they bind to is left in
+the netlist. The netlist has also lost its parameters, so the testbench reads
+the size from a thin wrapper (``dv/gate/adm_risk_gate_tb.v``) that must match
+the size the netlist was synthesized at. The reset test compares it with
+``INFO``.
+
+``dv/gate/test_gate_risk_reset.py`` holds ``rst`` for eight cycles from the
+unknown state and offers an order, a report, a reference snapshot and a
+register write and read from the third edge on, so every port has a transfer
+waiting while reset is held. It checks that:
+
+* every TREADY and TVALID, ``awready``, ``wready``, ``arready``, ``bvalid``,
+  ``rvalid`` and ``irq`` are low at every edge in reset;
+* the order (which has the turn after reset) and the reference beat are taken
+  at the first edge after reset, and the report and both register accesses
+  complete, each with the model's result (a ``KILL`` reject, an unexpected
+  report, ``INFO``);
+* every control output (the signals above with ``bresp`` and ``rresp``) is
+  known at every edge after reset, and every data output is known while its
+  valid is high.
+
+The last check runs to the end of the test, through two more resets (a
+report with a write, then a read, each offered in reset and taken at the
+first edge after it), a ``check_state`` of the group after each, and 20
+passed orders. Before the first edge ``bresp`` and ``rresp`` are unknown at
+the ports, which shows that the run did start from X. Every other control
+output is already held low by ``rst`` then.
+
+The netlist then runs the whole of one test module, ``test_limits`` by
+default (``RISK_GATE_TEST`` names another). We chose it because it runs at
+the product size, reaches the gate through its ports only, and drives most
+of the datapath: the quantity, collar and position checks with lowered
+limits and overfills, spreads and outrights sharing a leg, back-to-back
+orders whose outcome hangs on the one before, and 15,000 orders at one per
+cycle near the limits with order entry answering. ``test_checks`` cannot run
+on the netlist, because it needs 12 groups and 256 slots. A gate-level run
+is slow (the README gives its time), so the target runs one module.
+
 Running the tests
 -----------------
 

@@ -273,10 +273,20 @@ The gate is far over the 40,000 cells at which a block can be laid out at
 once, mostly because the exposure of 96 legs sits in flops with a two-leg
 read and write port. It has not been laid out.
 
+The netlist of `make synth-risk` also runs in the simulator from unknown
+values, with the register-file model behind its macros. The times are wall
+clock on a machine shared with other jobs.
+
+| Run on the synthesized gate (115,779 cells, 16 macros) | Result | Time | Make target |
+|---|---|---|---|
+| Reset from X with a transfer waiting on every port, control outputs checked for 1,390 cycles after it | every handshake low in reset, every control output known after it, first transfers taken at the first edge | 98 s | `make gate-sim-risk` |
+| `test_limits`, all six cases | pass, 3,038 passed orders, 12,042 rejects and 2,543 reports compared with the model | 1,363 s | `make gate-sim-risk` |
+| `test_reference`, all four cases | pass | 246 s | `make gate-sim-risk RISK_GATE_TEST=test_reference` |
+
 ### Known issues
 
-- The gate has not been laid out, and `make pnr`, `make equiv` and
-  `make gate-sim` do not cover it. At 115,779 cells it must be laid out unit
+- The gate has not been laid out, and `make pnr` and `make equiv` do not
+  cover it. At 115,779 cells it must be laid out unit
   by unit, and `syn/adm_risk.sdc` then needs the engine's neighbour-register
   port delays instead of its block-level ones.
 - With the default synthesis goal the slack before repair of the exposure,
@@ -325,6 +335,6 @@ the engine and `lint-risk`, `elab-risk`, `test-risk`, `coverage-risk`,
 `formal-risk` and `mutants-risk` for the gate. `.ci/run` installs the
 Python packages (cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest) and
 then runs it. It took 2,242 s (`make ci` alone, 37 minutes) on a clean clone here, past the half hour it aims at for both blocks together. Tests, coverage and mutants already run on every core (`JOBS` is the core count), the gate's proofs four at a time and the engine's two at a time. `make synth`, `make synth-risk`,
-`make pnr`, `make equiv` and `make gate-sim` run outside CI, and so do the
+`make pnr`, `make equiv`, `make gate-sim` and `make gate-sim-risk` run outside CI, and so do the
 equivalence proofs of the proved mutants (`dv/mutants/eqy/prove.py`).
 `tools/README.rst` says which tool runs each step.
