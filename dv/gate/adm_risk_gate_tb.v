@@ -5,8 +5,10 @@ module adm_risk_gate_tb #(
     // The netlist has no parameters left, so the testbench reads the size
     // here. It must be the size the netlist was synthesized at, which the
     // gate reset test checks against INFO.
+    /* verilator lint_off UNUSEDPARAM */
     parameter GROUPS = 16,
     parameter SLOTS  = 1024
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire rst,
