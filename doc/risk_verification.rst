@@ -228,8 +228,9 @@ the size the netlist was synthesized at. The reset test compares it with
 
 ``dv/gate/test_gate_risk_reset.py`` holds ``rst`` for eight cycles from the
 unknown state and offers an order, a report, a reference snapshot and a
-register write and read from the third edge on, so every port has a transfer
-waiting while reset is held. It checks that:
+register write and read, so every slave port has a transfer waiting while
+reset is held (the test fails if one of their valids was never high in
+reset). It checks that:
 
 * every TREADY and TVALID, ``awready``, ``wready``, ``arready``, ``bvalid``,
   ``rvalid`` and ``irq`` are low at every edge in reset;

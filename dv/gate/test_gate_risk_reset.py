@@ -38,6 +38,16 @@ DATA_OUTPUTS = (
     ("s_axil_rvalid", "s_axil_rdata"),
 )
 
+# Slave valids that must have been high in reset for the test to mean much
+OFFERS = (
+    "s_axis_order_tvalid",
+    "s_axis_exec_tvalid",
+    "s_axis_ref_tvalid",
+    "s_axil_awvalid",
+    "s_axil_wvalid",
+    "s_axil_arvalid",
+)
+
 
 def level(handle):
     value = handle.value
@@ -53,6 +63,7 @@ class Watch:
         self.env = env
         self.known_cycles = 0
         self.reset_cycles = 0
+        self.offered = {name: 0 for name in OFFERS}
         self.faults = []
 
     def fault(self, text):
@@ -69,6 +80,8 @@ class Watch:
                 continue
             if self.env._rst_drive:
                 self.reset_cycles += 1
+                for name in OFFERS:
+                    self.offered[name] += level(getattr(dut, name)) == 1
                 for name in HANDSHAKES:
                     seen = level(getattr(dut, name))
                     if seen != 0:
@@ -85,6 +98,8 @@ class Watch:
     def check(self):
         shown = "\n".join(self.faults[:20])
         assert not self.faults, f"{len(self.faults)} unknown or early outputs:\n{shown}"
+        idle = [name for name, count in self.offered.items() if not count]
+        assert not idle, f"never offered in reset: {', '.join(idle)}"
 
 
 def offer_axil_in_reset(dut, write, read):
@@ -126,7 +141,8 @@ async def test_reset_from_unknown(dut):
     watch = Watch(dut, env)
     cocotb.start_soon(watch.run())
 
-    # Everything offered from the third edge, well inside reset
+    # Register accesses offered from the first edge and the streams from the
+    # third, all inside reset
     write = (beats.IRQ_ENABLE, 0x2)
     offer_axil_in_reset(dut, write, beats.INFO)
     rejected = env.send_order(NEW, 5, GROUP, 1, BUY, 100, 10, at=3)
@@ -192,4 +208,6 @@ async def test_reset_from_unknown(dut):
     watch.check()
     dut._log.info("control outputs known in %d cycles out of reset, handshakes low in %d cycles in reset",
                   watch.known_cycles, watch.reset_cycles)
+    dut._log.info("reset cycles with a transfer offered: %s",
+                  ", ".join(f"{name} {count}" for name, count in watch.offered.items()))
     assert watch.known_cycles >= KNOWN_CYCLES, f"only {watch.known_cycles} cycles out of reset"
