@@ -280,7 +280,7 @@ clock on a machine shared with other jobs, and the whole of
 
 | Run on the synthesized gate (115,779 cells, 16 macros) | Result | Time | Make target |
 |---|---|---|---|
-| Reset from X with a transfer waiting on every port, control outputs checked for 1,390 cycles after it | every handshake low in reset, every control output known after it, first transfers taken at the first edge | 85 s | `make gate-sim-risk` |
+| Reset from X with a transfer waiting on every port, control outputs checked for 1,390 cycles after it | every handshake low in reset, every control output known after it, a transfer on each port taken at the first edge after a reset | 85 s | `make gate-sim-risk` |
 | `test_limits`, all six cases | pass, 3,038 passed orders, 12,042 rejects and 2,543 reports compared with the model | 1,199 s | `make gate-sim-risk` |
 | `test_reference`, all four cases | pass | 246 s | `make gate-sim-risk RISK_GATE_TEST=test_reference` |
 
