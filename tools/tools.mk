@@ -73,9 +73,10 @@ synth_unit_slack = awk '/^Endpoint /{ \
 # folder holds the inner stages and the registers that were moved or coded
 # anew, which the equivalence check needs for the state machines of
 # adm_ingress. Arguments: top, file list, defines, SDC, hints folder,
-# netlist, then the libraries with the macros last
+# netlist, then the libraries with the macros last. SYNTH_THREADS sets the
+# thread count (4 if unset).
 synth_unit = $(SYNTH) --top $(1) -f $(2) $(addprefix -D ,$(3)) --sdc $(4) \
-	--same-polarity --reset rst --effort medium --threads 4 \
+	--same-polarity --reset rst --effort medium --threads $(or $(SYNTH_THREADS),4) \
 	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
 	--hints $(5) -o $(6) $(addprefix --lib ,$(7))
 
@@ -92,8 +93,9 @@ equiv_ref = $(SYNTH) ref --top $(1) -f $(2) $(addprefix -D ,$(3)) -o $(4) --find
 	$(addprefix --lib ,$(5))
 equiv_run = cd $(1) && $(EQUIV) --config $(2)
 
-# Job file: folder-relative inputs, the top of both designs and the
-# libraries. Registers may move, and an x of the RTL is left free.
+# Job file: folder-relative inputs, the top of both designs, the libraries
+# and an optional wall budget in seconds (1800 if not given). Registers may
+# move, and an x of the RTL is left free.
 define equiv_job
 printf '%s\n' \
   "input_paths:" \
@@ -107,7 +109,7 @@ printf '%s\n' \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
-  "budget_wall_s: 1800" \
+  "budget_wall_s: $(or $(4),1800)" \
   "report_json: report.json" \
   > $(1)
 endef
