@@ -35,8 +35,15 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
     break
   }
 }
+
+# The whole engine is the only design with an instance_id port. Its ports
+# face the feed handler and the strategy logic, whose registers hang on the
+# chip's clock tree, not on ours, and the chip sees only our clock port. So
+# there the delays count from the clock port, and our own insertion delay
+# shows in the port timing. The units keep the neighbour register.
+set instance_ports [get_ports -quiet {instance_id[*]}]
 set reference {}
-if {$neighbour_clock ne ""} {
+if {$neighbour_clock ne "" && [llength $instance_ports] == 0} {
   set reference [list -reference_pin $neighbour_clock]
 }
 
@@ -68,9 +75,7 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # The instance number is strapped per instance at integration and never
-# changes while the clock runs, so no path from it is timed. Units other than
-# adm_top do not have the port.
-set instance_ports [get_ports -quiet {instance_id[*]}]
+# changes while the clock runs, so no path from it is timed.
 if {[llength $instance_ports] > 0} {
   set_false_path -from $instance_ports
 }

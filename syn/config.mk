@@ -62,3 +62,19 @@ export SETUP_SLACK_MARGIN ?= 0
 export POST_FINAL_REPORT_TCL = $(ADM_HOME)/syn/signoff.tcl
 
 export NUM_CORES ?= 4
+
+# Whole engine (adm_top)
+#
+# The seven store macros and the 21 conflate macros are placed in columns in
+# regions of their own, the store at the left of the core and conflate at
+# the right, so that each unit's logic can gather beside its macros. The
+# hold margin is conflate's, because conflate's write data routes are here
+# too. The crossing report names the unit instances of the top.
+MACRO_PLACE_HALO.adm_top = 10 10
+CORE_UTILIZATION.adm_top = 30
+HOLD_SLACK_MARGIN.adm_top = 25
+ifeq ($(UNIT),adm_top)
+export MACRO_PLACEMENT_TCL = $(ADM_HOME)/syn/macro_place.tcl
+export MACRO_COLUMN_REGIONS = u_store 0 20 u_conflate 64 100
+export UNIT_INSTANCES = u_ingress u_sched u_store u_net_outright u_net_spread u_qual u_conflate u_csr
+endif

@@ -10,7 +10,6 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -dictionary -index 0 $macros]
-set count [llength $macros]
 
 set core [$block getCoreArea]
 set core_left [$core xMin]
@@ -22,11 +21,35 @@ set master [[lindex $macros 0 1] getMaster]
 set macro_width [$master getWidth]
 set macro_height [$master getHeight]
 
-# Column layout
-set gap [ord::microns_to_dbu 6.0]
-set per_column [expr { max(1, ($core_height + $gap) / ($macro_height + $gap)) }]
-set columns [expr { ($count + $per_column - 1) / $per_column }]
-set column_pitch [expr { $core_width / $columns }]
+# Regions
+#
+# MACRO_COLUMN_REGIONS lists an instance, then the left and right edge of its
+# region in percent of the core width, for each unit that holds macros. The
+# macros of each unit get columns in their own region. Without it every
+# macro shares one region, the whole core.
+set regions {}
+if { [info exists ::env(MACRO_COLUMN_REGIONS)] && $::env(MACRO_COLUMN_REGIONS) ne "" } {
+  foreach {unit from to} $::env(MACRO_COLUMN_REGIONS) {
+    set members {}
+    foreach macro $macros {
+      if { [regexp "^[string map {\\ {}} $unit]\[/.\]" [string map {\\ {}} [lindex $macro 0]]] } {
+        lappend members $macro
+      }
+    }
+    if { [llength $members] == 0 } {
+      error "no macro of $unit for its region"
+    }
+    set left [expr { $core_left + round($core_width * $from / 100.0) }]
+    set width [expr { round($core_width * ($to - $from) / 100.0) }]
+    lappend regions [list $left $width $members]
+  }
+  set placed [tcl::mathop::+ {*}[lmap region $regions { llength [lindex $region 2] }]]
+  if { $placed != [llength $macros] } {
+    error "[llength $macros] macros, but $placed of them in a region"
+  }
+} else {
+  lappend regions [list $core_left $core_width $macros]
+}
 
 # Stripe gaps of the platform grid
 #
@@ -57,49 +80,59 @@ lassign [track_origin_pitch [$block findTrackGrid $m5] x] m5_origin m5_pitch
 lassign [track_origin_pitch [$block findTrackGrid [$tech findLayer M4]] y] m4_origin m4_pitch
 
 # Placement
-set index 0
-for { set column 0 } { $column < $columns } { incr column } {
-  set left_over [expr { $count - $index }]
-  set in_column [expr { ($left_over + $columns - $column - 1) / ($columns - $column) }]
-  set row_pitch [expr { $core_height / $in_column }]
+set gap [ord::microns_to_dbu 6.0]
+set per_column [expr { max(1, ($core_height + $gap) / ($macro_height + $gap)) }]
 
-  set target [expr { $core_left + ($column * 2 + 1) * $column_pitch / 2 - $macro_width / 2 }]
-  set steps [expr { round(double($target - $stripe_gap_middle) / $stripe_pitch) }]
-  set x [expr { $stripe_gap_middle + $steps * $stripe_pitch }]
+foreach region $regions {
+  lassign $region region_left region_width region_macros
+  set count [llength $region_macros]
+  set columns [expr { ($count + $per_column - 1) / $per_column }]
+  set column_pitch [expr { $region_width / $columns }]
 
-  for { set row 0 } { $row < $in_column } { incr row } {
-    lassign [lindex $macros $index] name inst
-    set y [expr { $core_bottom + ($row * 2 + 1) * $row_pitch / 2 - $macro_height / 2 }]
-    $inst setOrient R0
-    $inst setLocation $x $y
+  set index 0
+  for { set column 0 } { $column < $columns } { incr column } {
+    set left_over [expr { $count - $index }]
+    set in_column [expr { ($left_over + $columns - $column - 1) / ($columns - $column) }]
+    set row_pitch [expr { $core_height / $in_column }]
 
-    # The pins are 24 nm stubs on M4 along the left edge. Where the macro
-    # placer left them off the routing grid, the router reached them with
-    # off-track vias, so we shift each macro until one signal pin (and with
-    # it every other) sits on an M4 track and an M5 track.
-    foreach iterm [$inst getITerms] {
-      if { [[$iterm getMTerm] getSigType] eq "SIGNAL" } {
-        set pin [$iterm getBBox]
-        break
+    set target [expr { $region_left + ($column * 2 + 1) * $column_pitch / 2 - $macro_width / 2 }]
+    set steps [expr { round(double($target - $stripe_gap_middle) / $stripe_pitch) }]
+    set x [expr { $stripe_gap_middle + $steps * $stripe_pitch }]
+
+    for { set row 0 } { $row < $in_column } { incr row } {
+      lassign [lindex $region_macros $index] name inst
+      set y [expr { $core_bottom + ($row * 2 + 1) * $row_pitch / 2 - $macro_height / 2 }]
+      $inst setOrient R0
+      $inst setLocation $x $y
+
+      # The pins are 24 nm stubs on M4 along the left edge. Where the macro
+      # placer left them off the routing grid, the router reached them with
+      # off-track vias, so we shift each macro until one signal pin (and with
+      # it every other) sits on an M4 track and an M5 track.
+      foreach iterm [$inst getITerms] {
+        if { [[$iterm getMTerm] getSigType] eq "SIGNAL" } {
+          set pin [$iterm getBBox]
+          break
+        }
       }
+      set pin_x [expr { ([$pin xMin] + [$pin xMax]) / 2 }]
+      set pin_y [expr { ([$pin yMin] + [$pin yMax]) / 2 }]
+      set shift_x [snap_offset $pin_x $m5_origin $m5_pitch]
+      set shift_y [snap_offset $pin_y $m4_origin $m4_pitch]
+      $inst setLocation [expr { $x + $shift_x }] [expr { $y + $shift_y }]
+      $inst setPlacementStatus LOCKED
+
+      # M5 blockage over the pin edge. With vias straight down onto pins that
+      # sit 0.144 um apart, the router left cut and spacing faults on V4 and
+      # M5 at every pin, so each pin is reached on M4 from the channel instead.
+      set box [$inst getBBox]
+      odb::dbObstruction_create $block $m5 \
+        [expr { [$box xMin] - [ord::microns_to_dbu 0.6] }] [$box yMin] \
+        [expr { [$box xMin] + [ord::microns_to_dbu 0.3] }] [$box yMax]
+
+      puts [format "macro %s at %.3f %.3f R0" $name \
+        [ord::dbu_to_microns [expr { $x + $shift_x }]] [ord::dbu_to_microns [expr { $y + $shift_y }]]]
+      incr index
     }
-    set pin_x [expr { ([$pin xMin] + [$pin xMax]) / 2 }]
-    set pin_y [expr { ([$pin yMin] + [$pin yMax]) / 2 }]
-    set shift_x [snap_offset $pin_x $m5_origin $m5_pitch]
-    set shift_y [snap_offset $pin_y $m4_origin $m4_pitch]
-    $inst setLocation [expr { $x + $shift_x }] [expr { $y + $shift_y }]
-    $inst setPlacementStatus LOCKED
-
-    # M5 blockage over the pin edge. With vias straight down onto pins that
-    # sit 0.144 um apart, the router left cut and spacing faults on V4 and
-    # M5 at every pin, so each pin is reached on M4 from the channel instead.
-    set box [$inst getBBox]
-    odb::dbObstruction_create $block $m5 \
-      [expr { [$box xMin] - [ord::microns_to_dbu 0.6] }] [$box yMin] \
-      [expr { [$box xMin] + [ord::microns_to_dbu 0.3] }] [$box yMax]
-
-    puts [format "macro %s at %.3f %.3f R0" $name \
-      [ord::dbu_to_microns [expr { $x + $shift_x }]] [ord::dbu_to_microns [expr { $y + $shift_y }]]]
-    incr index
   }
 }

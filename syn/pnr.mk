@@ -107,3 +107,62 @@ gate-sim: $(GATE_NETLIST)
 	  $(PYTHON) dv/run_tests.py --jobs 1 --files $(abspath $(GATE_DIR)/netlist.f) \
 	  $(SIM_RUNNER_ARGS) --timeout 7200 --build $(GATE_DIR) \
 	  '$(GATE_TEST)|dv/tests/$(GATE_TEST).py|$(TOP)|$(call seed_of,$(GATE_TEST))|$(SIM_GATE_ARGS)'
+
+# Whole engine
+#
+# adm_top at full size, from the same config, SDC and flow as the units. Its
+# sign-off report adds the worst path between two units at each corner.
+
+TOP_LAYOUT := adm_top
+TOP_EQUIV_BUDGET ?= 3000
+
+# The top's own report lines must all be there: its size, and a numeric
+# crossing slack for each corner and check
+define top_report_judge
+awk 'BEGIN { bad = "" } \
+	$$1 == "cells" { cells = 1 } \
+	$$1 == "size" { bad = bad " size:" $$0 } \
+	$$1 == "crossing" { if ($$4 ~ /^-?[0-9.]+$$/) crossings++; else bad = bad " crossing:" $$2 "/" $$3 } \
+	END { if (!cells || crossings < 4) bad = bad " incomplete top report"; \
+	  print (bad == "" ? "pass" : "fail" bad) }' $(1)
+endef
+
+.PHONY: pnr-top equiv-top
+
+pnr-top:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf $(call unit_dir,$(TOP_LAYOUT))
+	mkdir -p $(call unit_dir,$(TOP_LAYOUT))/synth
+	echo "synthesis failed" > $(call unit_status,$(TOP_LAYOUT))
+	$(call synth_unit,$(TOP_LAYOUT),$(RTL_F),$(MACRO_DEFINE),syn/adm.sdc,$(call unit_dir,$(TOP_LAYOUT))/synth/stages,$(call unit_netlist,$(TOP_LAYOUT)),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  > $(call unit_dir,$(TOP_LAYOUT))/synth.log 2>&1
+	echo "layout failed" > $(call unit_status,$(TOP_LAYOUT))
+	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  UNIT=$(TOP_LAYOUT) ADM_NETLIST=$(call unit_netlist,$(TOP_LAYOUT)) WORK_HOME=$(call unit_dir,$(TOP_LAYOUT))/flow \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
+	  > $(call unit_dir,$(TOP_LAYOUT))/flow.log 2>&1 || { tail -20 $(call unit_dir,$(TOP_LAYOUT))/flow.log; exit 1; }
+	layout=`$(call pnr_judge,$(call unit_reports,$(TOP_LAYOUT))/6_signoff.rpt)`; \
+	  top=`$(call top_report_judge,$(call unit_reports,$(TOP_LAYOUT))/6_signoff.rpt)`; \
+	  if [ "$$top" = pass ]; then echo "$$layout"; else echo "$$layout, top report $$top"; fi \
+	  > $(call unit_status,$(TOP_LAYOUT))
+	@echo "$(TOP_LAYOUT): `cat $(call unit_status,$(TOP_LAYOUT))`"; cat $(call unit_reports,$(TOP_LAYOUT))/6_signoff.rpt
+	@case "`cat $(call unit_status,$(TOP_LAYOUT))`" in pass) ;; *) exit 1 ;; esac
+
+equiv-top:
+	rm -rf $(call unit_dir,$(TOP_LAYOUT))/equiv
+	mkdir -p $(call unit_dir,$(TOP_LAYOUT))/equiv/in
+	echo "not run" > $(call unit_dir,$(TOP_LAYOUT))/equiv_status
+	test -f $(call unit_results,$(TOP_LAYOUT))/6_final.v
+	cp $(call unit_results,$(TOP_LAYOUT))/6_final.v $(call unit_dir,$(TOP_LAYOUT))/equiv/in/net.v
+	cp -r $(call unit_dir,$(TOP_LAYOUT))/synth/stages $(call unit_dir,$(TOP_LAYOUT))/equiv/in/stages
+	$(call equiv_ref,$(TOP_LAYOUT),$(RTL_F),$(MACRO_DEFINE),$(call unit_dir,$(TOP_LAYOUT))/equiv/in/ref.v,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  > $(call unit_dir,$(TOP_LAYOUT))/equiv/ref.log 2>&1
+	$(call equiv_job,$(call unit_dir,$(TOP_LAYOUT))/equiv/job.yaml,$(TOP_LAYOUT),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TOP_EQUIV_BUDGET))
+	start=`date +%s`; \
+	  $(call equiv_run,$(call unit_dir,$(TOP_LAYOUT))/equiv,job.yaml) > $(call unit_dir,$(TOP_LAYOUT))/equiv/equiv.log 2>&1; \
+	  code=$$?; seconds=$$((`date +%s` - start)); \
+	  if [ $$code -eq 0 ]; then echo "pass ($$seconds s)"; \
+	  else echo "not proved (exit $$code after $$seconds s, budget $(TOP_EQUIV_BUDGET) s)"; fi \
+	  > $(call unit_dir,$(TOP_LAYOUT))/equiv_status; \
+	  echo "$(TOP_LAYOUT): equivalence `cat $(call unit_dir,$(TOP_LAYOUT))/equiv_status`"; \
+	  exit $$code

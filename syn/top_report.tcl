@@ -1,0 +1,108 @@
+# Figures of a whole top: its size, and the worst path between two units
+
+# Standard cells without fill (well taps among them), the macros, the hold
+# buffers that the repair inserted (named hold<n>) and the core area
+proc size_report { report } {
+  set block [ord::get_db_block]
+  set cells 0
+  set fill 0
+  set macros 0
+  set hold 0
+  set taps 0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if { [$master isBlock] } {
+      incr macros
+    } elseif { [$master getType] eq "CORE_SPACER" || [string match FILLER* [$master getName]] } {
+      incr fill
+    } else {
+      incr cells
+      if { [$master getType] eq "CORE_WELLTAP" || [string match TAPCELL* [$master getName]] } {
+        incr taps
+      }
+      if { [regexp {^hold[0-9]+$} [$inst getName]] } {
+        incr hold
+      }
+    }
+  }
+  set core [$block getCoreArea]
+  puts $report "cells $cells"
+  puts $report "taps $taps"
+  puts $report "fill $fill"
+  puts $report "macros $macros"
+  puts $report "hold_buffers $hold"
+  puts $report [format "core_area %.1f %.1f %.1f" [ord::dbu_to_microns [$core dx]] \
+    [ord::dbu_to_microns [$core dy]] \
+    [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]] }]]
+}
+
+# Worst path between two units of a top, per corner and check
+#
+# UNIT_INSTANCES names the unit instances of the top. A register belongs to
+# the unit whose instance name starts its own. For each unit we ask for the
+# worst path from its registers to the registers of every other unit, and
+# keep the worst over all units. Each line reads
+#   crossing CORNER CHECK SLACK START_UNIT END_UNIT STARTPOINT ENDPOINT
+# or "crossing CORNER CHECK failed REASON" when no figure could be taken.
+
+proc unit_of_name { name units } {
+  set plain [string map {\\ {}} $name]
+  foreach unit $units {
+    if { [regexp "^${unit}\[/.\]" $plain] } {
+      return $unit
+    }
+  }
+  return ""
+}
+
+proc crossing_report { report units } {
+  set members [dict create]
+  foreach unit $units {
+    dict set members $unit {}
+  }
+  set outside 0
+  foreach cell [all_registers -cells] {
+    set unit [unit_of_name [get_full_name $cell] $units]
+    if { $unit eq "" } {
+      incr outside
+    } else {
+      dict lappend members $unit $cell
+    }
+  }
+  puts "crossing paths: [llength [all_registers -cells]] registers, $outside outside the units"
+
+  foreach corner $::env(CORNERS) {
+    foreach {check direction} {setup max hold min} {
+      set worst {}
+      foreach unit $units {
+        set from [dict get $members $unit]
+        set to {}
+        foreach other $units {
+          if { $other ne $unit } {
+            lappend to {*}[dict get $members $other]
+          }
+        }
+        if { [llength $from] == 0 || [llength $to] == 0 } {
+          continue
+        }
+        set ends [find_timing_paths -from $from -to $to -path_delay $direction \
+          -corner $corner -group_path_count 1 -endpoint_path_count 1]
+        foreach path_end $ends {
+          set slack [sta::time_sta_ui [$path_end slack]]
+          if { $worst eq "" || $slack < [lindex $worst 0] } {
+            set start [get_full_name [$path_end startpoint]]
+            set end [get_full_name [[$path_end vertex] pin]]
+            set worst [list $slack $unit [unit_of_name $end $units] $start $end]
+          }
+        }
+      }
+      if { $worst eq "" } {
+        puts $report "crossing $corner $check failed no path between units"
+      } else {
+        lassign $worst slack start_unit end_unit start end
+        puts $report [format "crossing %s %s %.1f %s %s %s %s" $corner $check $slack \
+          $start_unit $end_unit $start $end]
+      }
+    }
+  }
+}
