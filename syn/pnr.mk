@@ -116,14 +116,16 @@ gate-sim: $(GATE_NETLIST)
 TOP_LAYOUT := adm_top
 TOP_EQUIV_BUDGET ?= 3000
 
-# The top's own report lines must all be there: its size, and a numeric
-# crossing slack for each corner and check
+# The top's own report lines must all be there: its size, a minimum and a
+# maximum delay on every port, and a numeric crossing slack for each corner
+# and check
 define top_report_judge
 awk 'BEGIN { bad = "" } \
 	$$1 == "cells" { cells = 1 } \
+	$$1 == "port_delays" { ports = 1; if ($$3 != "0") bad = bad " port_delays:" $$3 } \
 	$$1 == "size" { bad = bad " size:" $$0 } \
 	$$1 == "crossing" { if ($$4 ~ /^-?[0-9.]+$$/) crossings++; else bad = bad " crossing:" $$2 "/" $$3 } \
-	END { if (!cells || crossings < 4) bad = bad " incomplete top report"; \
+	END { if (!cells || !ports || crossings < 4) bad = bad " incomplete top report"; \
 	  print (bad == "" ? "pass" : "fail" bad) }' $(1)
 endef
 

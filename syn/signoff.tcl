@@ -15,13 +15,16 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Size and the worst path between two units, for a top that names its unit
-# instances. A report that could not be taken leaves a failed line, which
+# Size, port delays and the worst path between two units, for a top that
+# names its unit instances. A report that could not be taken leaves a failed line, which
 # fails the layout.
 if { [info exists ::env(UNIT_INSTANCES)] && $::env(UNIT_INSTANCES) ne "" } {
   source [file join [file dirname [info script]] top_report.tcl]
   if { [catch { size_report $report } message] } {
     puts $report "size failed [string map {\n { }} $message]"
+  }
+  if { [catch { port_delay_report $report } message] } {
+    puts $report "port_delays failed [string map {\n { }} $message]"
   }
   if { [catch { crossing_report $report $::env(UNIT_INSTANCES) } message] } {
     puts $report "crossing all all failed [string map {\n { }} $message]"

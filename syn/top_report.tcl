@@ -106,3 +106,43 @@ proc crossing_report { report units } {
     }
   }
 }
+
+# Ports with both a minimum and a maximum delay, from the constraints in
+# force, written out and read back. Clock ports need none.
+proc port_delay_report { report } {
+  set path [file join $::env(REPORTS_DIR) 6_signoff_constraints.sdc]
+  write_sdc $path
+  set file [open $path r]
+  set text [read $file]
+  close $file
+
+  set given [dict create]
+  set pattern {^set_(input|output)_delay\s.*-(min|max)\s.*\[get_ports \{([^\}]+)\}\]}
+  foreach {line kind bound port} [regexp -all -inline -line $pattern $text] {
+    dict set given "$kind $bound $port" 1
+  }
+
+  set clock_ports {}
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend clock_ports [get_full_name $source]
+    }
+  }
+
+  set ports 0
+  set missing {}
+  foreach port [get_ports *] {
+    set name [get_full_name $port]
+    if { $name in $clock_ports } {
+      continue
+    }
+    set kind [expr { [get_property $port direction] eq "input" ? "input" : "output" }]
+    incr ports
+    foreach bound {min max} {
+      if { ![dict exists $given "$kind $bound $name"] } {
+        lappend missing "$name:$bound"
+      }
+    }
+  }
+  puts $report "port_delays $ports [llength $missing] [lrange $missing 0 9]"
+}
