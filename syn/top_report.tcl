@@ -108,8 +108,9 @@ proc crossing_report { report units } {
 }
 
 # Ports with both a minimum and a maximum delay, from the constraints in
-# force, written out and read back. Clock ports need none.
+# force, written out and read back. Clock and supply ports need none.
 proc port_delay_report { report } {
+  set block [ord::get_db_block]
   set path [file join $::env(REPORTS_DIR) 6_signoff_constraints.sdc]
   write_sdc $path
   set file [open $path r]
@@ -134,6 +135,10 @@ proc port_delay_report { report } {
   foreach port [get_ports *] {
     set name [get_full_name $port]
     if { $name in $clock_ports } {
+      continue
+    }
+    set bterm [$block findBTerm $name]
+    if { $bterm ne "NULL" && [$bterm getSigType] in {POWER GROUND} } {
       continue
     }
     set kind [expr { [get_property $port direction] eq "input" ? "input" : "output" }]
