@@ -93,9 +93,9 @@ equiv_ref = $(SYNTH) ref --top $(1) -f $(2) $(addprefix -D ,$(3)) -o $(4) --find
 	$(addprefix --lib ,$(5))
 equiv_run = cd $(1) && $(EQUIV) --config $(2)
 
-# Job file: folder-relative inputs, the top of both designs, the libraries
-# and an optional wall budget in seconds (1800 if not given). Registers may
-# move, and an x of the RTL is left free.
+# Job file: folder-relative inputs, the top of both designs, the libraries,
+# an optional wall budget in seconds (1800 if not given) and an optional
+# thread count. Registers may move, and an x of the RTL is left free.
 define equiv_job
 printf '%s\n' \
   "input_paths:" \
@@ -110,6 +110,7 @@ printf '%s\n' \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
   "budget_wall_s: $(or $(4),1800)" \
+  $(if $(5),"threads: $(5)") \
   "report_json: report.json" \
   > $(1)
 endef
