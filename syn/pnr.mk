@@ -159,7 +159,7 @@ equiv-top:
 	cp -r $(call unit_dir,$(TOP_LAYOUT))/synth/stages $(call unit_dir,$(TOP_LAYOUT))/equiv/in/stages
 	$(call equiv_ref,$(TOP_LAYOUT),$(RTL_F),$(MACRO_DEFINE),$(call unit_dir,$(TOP_LAYOUT))/equiv/in/ref.v,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	  > $(call unit_dir,$(TOP_LAYOUT))/equiv/ref.log 2>&1
-	$(call equiv_job,$(call unit_dir,$(TOP_LAYOUT))/equiv/job.yaml,$(TOP_LAYOUT),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TOP_EQUIV_BUDGET))
+	$(call equiv_job,$(call unit_dir,$(TOP_LAYOUT))/equiv/job.yaml,$(TOP_LAYOUT),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),$(TOP_EQUIV_BUDGET),$(PNR_CORES))
 	start=`date +%s`; \
 	  $(call equiv_run,$(call unit_dir,$(TOP_LAYOUT))/equiv,job.yaml) > $(call unit_dir,$(TOP_LAYOUT))/equiv/equiv.log 2>&1; \
 	  code=$$?; seconds=$$((`date +%s` - start)); \
