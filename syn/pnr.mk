@@ -111,7 +111,8 @@ gate-sim: $(GATE_NETLIST)
 # Whole engine
 #
 # adm_top at full size, from the same config, SDC and flow as the units. Its
-# sign-off report adds the worst path between two units at each corner.
+# sign-off report adds its size, the port delays and the worst path between
+# two units at each corner.
 
 TOP_LAYOUT := adm_top
 TOP_EQUIV_BUDGET ?= 3000

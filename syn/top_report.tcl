@@ -1,4 +1,5 @@
-# Figures of a whole top: its size, and the worst path between two units
+# Figures of a whole top: its size, its port delays and the worst path
+# between two units
 
 # Standard cells without fill (well taps among them), the macros, the hold
 # buffers that the repair inserted (named hold<n>) and the core area
