@@ -79,6 +79,15 @@ synth_unit = $(SYNTH) --top $(1) -f $(2) $(addprefix -D ,$(3)) --sdc $(4) \
 	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
 	--hints $(5) -o $(6) $(addprefix --lib ,$(7))
 
+# Synthesis of a whole block for layout: the flags of synth_unit with the
+# timing-first goal and the effort of synth.tcl, as synth_run_speed gives the
+# block. Arguments as for synth_unit.
+SYNTH_THREADS ?= 4
+synth_block_speed = $(SYNTH) --top $(1) -f $(2) $(addprefix -D ,$(3)) --sdc $(4) \
+	--same-polarity --reset rst --effort high --goal speed --threads $(SYNTH_THREADS) \
+	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	--hints $(5) -o $(6) $(addprefix --lib ,$(7))
+
 # Layout runs the stock OpenROAD-flow-scripts with the router in place of
 # openroad, for every step and for the sign-off figures
 PNR_EXE = $(shell command -v $(PNR))
@@ -93,7 +102,8 @@ equiv_ref = $(SYNTH) ref --top $(1) -f $(2) $(addprefix -D ,$(3)) -o $(4) --find
 equiv_run = cd $(1) && $(EQUIV) --config $(2)
 
 # Job file: folder-relative inputs, the top of both designs and the
-# libraries. Registers may move, and an x of the RTL is left free.
+# libraries, then the wall budget in seconds (1,800 if none is given).
+# Registers may move, and an x of the RTL is left free.
 define equiv_job
 printf '%s\n' \
   "input_paths:" \
@@ -107,7 +117,7 @@ printf '%s\n' \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
-  "budget_wall_s: 1800" \
+  "budget_wall_s: $(or $(4),1800)" \
   "report_json: report.json" \
   > $(1)
 endef
