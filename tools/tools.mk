@@ -96,10 +96,11 @@ pnr_version = $(PNR) -version
 # Equivalence of a routed netlist to the RTL. The reference is the RTL as
 # word-level cells with the macros as boxes. The checker refuses inputs in its
 # working folder and paths through links, so it runs in the real folder of
-# the job with the inputs one folder below.
+# the job with the inputs one folder below. EQUIV_THREADS, if set, caps the
+# threads of a run.
 equiv_ref = $(SYNTH) ref --top $(1) -f $(2) $(addprefix -D ,$(3)) -o $(4) --findings $(4).findings \
 	$(addprefix --lib ,$(5))
-equiv_run = cd $(1) && $(EQUIV) --config $(2)
+equiv_run = cd $(1) && $(EQUIV) --config $(2) $(if $(EQUIV_THREADS),--threads $(EQUIV_THREADS))
 
 # Job file: folder-relative inputs, the top of both designs and the
 # libraries, then the wall budget in seconds (1,800 if none is given).
