@@ -7,10 +7,14 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-export VERILOG_FILES = $(addprefix $(ADM_HOME)/,$(filter-out +%,$(shell cat $(ADM_HOME)/rtl/adm.f)))
+# File list and constraints per top, the engine's unless a top names its own
+FILE_LIST ?= $(or $(FILE_LIST.$(UNIT)),rtl/adm.f)
+CONSTRAINTS ?= $(or $(CONSTRAINTS.$(UNIT)),syn/adm.sdc)
+
+export VERILOG_FILES = $(addprefix $(ADM_HOME)/,$(filter-out +%,$(shell cat $(ADM_HOME)/$(FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(ADM_HOME)/rtl
 export VERILOG_DEFINES = -DADM_ASAP7_MACROS
-export SDC_FILE = $(ADM_HOME)/syn/adm.sdc
+export SDC_FILE = $(ADM_HOME)/$(CONSTRAINTS)
 
 # Netlist from synthesis in place of the flow's own
 ifneq ($(ADM_NETLIST),)
@@ -62,3 +66,18 @@ export SETUP_SLACK_MARGIN ?= 0
 export POST_FINAL_REPORT_TCL = $(ADM_HOME)/syn/signoff.tcl
 
 export NUM_CORES ?= 4
+
+# Risk gate, laid out whole
+#
+# The gate has 16 register file macros, eight for the slot table and eight
+# for the reference prices. They go in columns with their pins on tracks, as
+# in the engine's macro units, and its own report adds the gate's figures to
+# the sign-off ones.
+FILE_LIST.adm_risk_top = rtl/adm_risk.f
+CONSTRAINTS.adm_risk_top = syn/adm_risk.sdc
+MACRO_PLACE_HALO.adm_risk_top = 10 10
+CORE_UTILIZATION.adm_risk_top = 40
+ifeq ($(UNIT),adm_risk_top)
+export MACRO_PLACEMENT_TCL = $(ADM_HOME)/syn/macro_place.tcl
+export POST_FINAL_REPORT_TCL = $(ADM_HOME)/syn/risk_report.tcl
+endif

@@ -107,3 +107,72 @@ gate-sim: $(GATE_NETLIST)
 	  $(PYTHON) dv/run_tests.py --jobs 1 --files $(abspath $(GATE_DIR)/netlist.f) \
 	  $(SIM_RUNNER_ARGS) --timeout 7200 --build $(GATE_DIR) \
 	  '$(GATE_TEST)|dv/tests/$(GATE_TEST).py|$(TOP)|$(call seed_of,$(GATE_TEST))|$(SIM_GATE_ARGS)'
+
+# Risk gate, laid out whole
+#
+# The gate goes through synthesis at full size (16 groups, 1,024 slots) and
+# the stock flow as one design, from the same config as the engine's units
+# and its own constraints. Besides the sign-off figures it reports its size,
+# the hold buffers and the paths that its microarchitecture watches.
+
+RISK_PNR_DIR = $(abspath $(PNR_DIR)/risk)
+RISK_NETLIST = $(RISK_PNR_DIR)/synth/$(RISK_TOP).v
+RISK_RESULTS = $(RISK_PNR_DIR)/flow/results/asap7/$(RISK_TOP)/base
+RISK_REPORTS = $(RISK_PNR_DIR)/flow/reports/asap7/$(RISK_TOP)/base
+RISK_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+
+# The gate's own figures must all be there and parse, every path must have
+# met both checks at both corners, and every port must be timed
+define risk_judge
+awk 'BEGIN { bad = "" } \
+	$$1 == "cells" || $$1 == "core_area" || $$1 == "hold_buffers" { \
+	  if ($$2 !~ /^[0-9.]+$$/) bad = bad " unparsed:" $$0; figures++ } \
+	$$1 == "path" { if ($$5 !~ /^-?[0-9.]+$$/) bad = bad " unparsed:" $$0; \
+	  else if ($$5 + 0 < 0) bad = bad " " $$2 "@" $$3 "_" $$4 "=" $$5; paths++ } \
+	$$1 == "unconstrained_ports" { ports = 1; if ($$2 != "0") bad = bad " unconstrained_ports=" $$2 } \
+	END { if (figures < 3 || paths < 8 || !ports) bad = bad " incomplete report"; \
+	  print (bad == "" ? "pass" : "fail" bad) }' $(1)
+endef
+
+.PHONY: pnr-risk equiv-risk
+
+pnr-risk:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf $(RISK_PNR_DIR)
+	mkdir -p $(RISK_PNR_DIR)/synth
+	echo "synthesis failed" > $(RISK_PNR_DIR)/status
+	$(call synth_block_speed,$(RISK_TOP),$(RISK_RTL_F),$(MACRO_DEFINE),syn/adm_risk.sdc,$(RISK_PNR_DIR)/synth/stages,$(RISK_NETLIST),$(RISK_LIBS)) \
+	  > $(RISK_PNR_DIR)/synth.log 2>&1
+	echo "layout failed" > $(RISK_PNR_DIR)/status
+	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  UNIT=$(RISK_TOP) ADM_NETLIST=$(RISK_NETLIST) WORK_HOME=$(RISK_PNR_DIR)/flow \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
+	  > $(RISK_PNR_DIR)/flow.log 2>&1 || { tail -20 $(RISK_PNR_DIR)/flow.log; exit 1; }
+	{ $(call pnr_judge,$(RISK_REPORTS)/6_signoff.rpt); $(call risk_judge,$(RISK_REPORTS)/6_gate.rpt); } | \
+	  awk '{ status = status ($$1 == "pass" ? "" : " " $$0) } END { print (status == "" ? "pass" : substr(status, 2)) }' \
+	  > $(RISK_PNR_DIR)/status
+	@cat $(RISK_REPORTS)/6_signoff.rpt $(RISK_REPORTS)/6_gate.rpt
+	@echo "$(RISK_TOP): `cat $(RISK_PNR_DIR)/status`"; test "`cat $(RISK_PNR_DIR)/status`" = pass
+
+# The routed gate against its RTL, guided by the hints of its synthesis. The
+# whole gate is about 1.5 times the size that the checker took in a minute,
+# so it gets a budget of 40 minutes.
+RISK_EQUIV_DIR = $(RISK_PNR_DIR)/equiv
+RISK_EQUIV_BUDGET ?= 2400
+
+equiv-risk:
+	rm -rf $(RISK_EQUIV_DIR)
+	mkdir -p $(RISK_EQUIV_DIR)/in
+	echo "not run" > $(RISK_PNR_DIR)/equiv_status
+	test -f $(RISK_RESULTS)/6_final.v
+	cp $(RISK_RESULTS)/6_final.v $(RISK_EQUIV_DIR)/in/net.v
+	cp -r $(RISK_PNR_DIR)/synth/stages $(RISK_EQUIV_DIR)/in/stages
+	$(call equiv_ref,$(RISK_TOP),$(RISK_RTL_F),$(MACRO_DEFINE),$(RISK_EQUIV_DIR)/in/ref.v,$(RISK_LIBS)) \
+	  > $(RISK_EQUIV_DIR)/ref.log 2>&1
+	$(call equiv_job,$(RISK_EQUIV_DIR)/job.yaml,$(RISK_TOP),$(RISK_LIBS),$(RISK_EQUIV_BUDGET))
+	start=`date +%s`; $(call equiv_run,$(RISK_EQUIV_DIR),job.yaml) > $(RISK_EQUIV_DIR)/equiv.log 2>&1; \
+	  code=$$?; seconds=$$((`date +%s` - start)); \
+	  echo "$(RISK_TOP): equivalence exit $$code after $$seconds s"; \
+	  if [ $$code -eq 0 ]; then echo "pass ($$seconds s)"; else echo "fail (exit $$code after $$seconds s)"; fi \
+	  > $(RISK_PNR_DIR)/equiv_status; \
+	  exit $$code
