@@ -96,15 +96,15 @@ pnr_version = $(PNR) -version
 # Equivalence of a routed netlist to the RTL. The reference is the RTL as
 # word-level cells with the macros as boxes. The checker refuses inputs in its
 # working folder and paths through links, so it runs in the real folder of
-# the job with the inputs one folder below. EQUIV_THREADS, if set, caps the
-# threads of a run.
+# the job with the inputs one folder below.
 equiv_ref = $(SYNTH) ref --top $(1) -f $(2) $(addprefix -D ,$(3)) -o $(4) --findings $(4).findings \
 	$(addprefix --lib ,$(5))
-equiv_run = cd $(1) && $(EQUIV) --config $(2) $(if $(EQUIV_THREADS),--threads $(EQUIV_THREADS))
+equiv_run = cd $(1) && $(EQUIV) --config $(2)
 
 # Job file: folder-relative inputs, the top of both designs and the
 # libraries, then the wall budget in seconds (1,800 if none is given).
-# Registers may move, and an x of the RTL is left free.
+# Registers may move, and an x of the RTL is left free. EQUIV_THREADS, if
+# set, caps the threads of a run; the checker takes it only in the job file.
 define equiv_job
 printf '%s\n' \
   "input_paths:" \
@@ -119,6 +119,7 @@ printf '%s\n' \
   "clock: ['clk']" \
   "hints: ['in/stages']" \
   "budget_wall_s: $(or $(4),1800)" \
+  $(if $(EQUIV_THREADS),"threads: $(EQUIV_THREADS)") \
   "report_json: report.json" \
   > $(1)
 endef
