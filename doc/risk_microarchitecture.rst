@@ -417,3 +417,36 @@ Memories
    * - Buckets, configuration
      - per group
      - Flops
+
+Layout
+------
+
+The gate is laid out whole by ``make pnr-risk``, from the engine's layout
+config (``syn/config.mk``) and the gate's own constraints
+(``syn/adm_risk.sdc``), at 40% utilization on a core of about 232 um square.
+Its synthesis for layout keeps the timing-first goal of ``make synth-risk``,
+because with the default goal the slack before repair of the exposure,
+reference and slot units came out negative on some builds.
+
+The 16 register file macros are placed by ``syn/macro_place.tcl``, as in the
+engine's macro units: in columns, with every signal pin on an M4 and an M5
+track and an M5 blockage over the pin edge. The macros are taken in order of
+their names, so the reference banks fill the left column and the bottom of
+the middle one, and the slot banks the rest. Both tables are read in the read
+stage and registered in fetch, with a whole cycle for the wires, so we did
+not give each unit columns of its own.
+
+The port delays count from the clock port, so hold repair pads every input
+for the clock insertion delay (up to about 180 ps at the fast corner). With
+no setup margin the padding used up the setup slack of the short input
+paths, and after detailed routing the path from ``s_axis_order_tdata`` into
+the intake's format register missed the slow corner by 4.9 ps. The gate
+therefore repairs with a 50 ps setup margin. With the margin the repair
+also added far fewer hold buffers, about 9,200 against about 17,000 without
+it (``make pnr-risk``).
+
+Every data port must start or end a timed path at its minimum and its
+maximum delay, and the gate report fails the layout otherwise. The ports
+that reach no register (the AXI4-Lite address bits 1 and 0, ``*prot``,
+``wstrb``, bit 0 of ``bresp`` and ``rresp``, and bit 63 of
+``s_axis_ref_tdata``) have no path to time and are listed apart.
