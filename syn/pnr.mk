@@ -155,8 +155,8 @@ pnr-risk:
 	@echo "$(RISK_TOP): `cat $(RISK_PNR_DIR)/status`"; test "`cat $(RISK_PNR_DIR)/status`" = pass
 
 # The routed gate against its RTL, guided by the hints of its synthesis. The
-# whole gate is about 1.5 times the size that the checker took in a minute,
-# so it gets a budget of 40 minutes.
+# proof took about two minutes on three threads, and the budget of 40 minutes
+# leaves room for a loaded machine. Only exit 0 passes.
 RISK_EQUIV_DIR = $(RISK_PNR_DIR)/equiv
 RISK_EQUIV_BUDGET ?= 2400
 
