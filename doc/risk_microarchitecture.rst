@@ -424,9 +424,10 @@ Layout
 The gate is laid out whole by ``make pnr-risk``, from the engine's layout
 config (``syn/config.mk``) and the gate's own constraints
 (``syn/adm_risk.sdc``), at 40% utilization on a core of about 232 um square.
-Its synthesis for layout keeps the timing-first goal of ``make synth-risk``,
-because with the default goal the slack before repair of the exposure,
-reference and slot units came out negative on some builds.
+Its synthesis for layout keeps the timing-first goal of ``make synth-risk``.
+A layout from the default goal also closed, on fewer cells, but with less
+setup slack at the slow corner and more hold buffers, and that goal's slack
+before repair has moved from one build to the next on unchanged RTL.
 
 The 16 register file macros are placed by ``syn/macro_place.tcl``, as in the
 engine's macro units: in columns, with every signal pin on an M4 and an M5
