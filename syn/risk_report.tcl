@@ -1,12 +1,12 @@
-# Sign-off figures of the risk gate, then its size, hold buffers, watched
-# paths and port constraints
+# Sign-off figures of the risk gate, and figures of its own
 
 source [file join [file dirname [info script]] signoff.tcl]
 
 set block [ord::get_db_block]
 set report [open $::env(REPORTS_DIR)/6_gate.rpt w]
 
-# Size
+# Size. Hold repair names its buffers hold<N>, which is the only way to tell
+# them from other buffers in the finished layout, so they are counted by name.
 set standard 0
 set taps 0
 set fill 0
