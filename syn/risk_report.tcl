@@ -40,8 +40,10 @@ puts $report "hold_buffers $hold_buffers"
 # Watched paths
 #
 # The decide loop runs from the check unit's decide registers through
-# decide_pass into the exposure flops. The exposure read runs from those
-# flops through the 96-way leg select into the prepare registers.
+# decide_pass into the exposure flops. The exposure read ends at the two leg
+# registers of prepare and starts anywhere, because the 96-way select in
+# fetch takes the exposure flops, the leg indexes and the bypass of the legs
+# that decide writes.
 proc unit_registers { pattern } {
   set cells {}
   foreach cell [all_registers -cells] {
@@ -53,7 +55,7 @@ proc unit_registers { pattern } {
 }
 
 proc path_slack { from to direction corner } {
-  set ends [find_timing_paths -from $from -to $to -path_delay $direction \
+  set ends [find_timing_paths {*}$from -to $to -path_delay $direction \
     -corner $corner -group_path_count 1]
   if { [llength $ends] == 0 } {
     return none
@@ -62,14 +64,22 @@ proc path_slack { from to direction corner } {
 }
 
 set watched [dict create \
-  decide_loop [list [unit_registers u_check.decide_*] [unit_registers u_exposure.g_entry*]] \
-  exposure_read [list [unit_registers u_exposure.g_entry*] [unit_registers u_exposure.prepare_*]]]
+  decide_loop {u_check.decide_* u_exposure.g_entry*} \
+  exposure_read {{} u_exposure.prepare_leg*}]
 
-dict for {name ends} $watched {
-  lassign $ends from to
+dict for {name patterns} $watched {
+  lassign $patterns from_pattern to_pattern
+  set to [unit_registers $to_pattern]
+  set found [expr { [llength $to] > 0 }]
+  set from {}
+  if { $from_pattern ne "" } {
+    set starts [unit_registers $from_pattern]
+    set found [expr { $found && [llength $starts] > 0 }]
+    set from [list -from $starts]
+  }
   foreach corner $::env(CORNERS) {
     foreach {check direction} {setup max hold min} {
-      if { [llength $from] == 0 || [llength $to] == 0 } {
+      if { !$found } {
         puts $report "path $name $corner $check missing"
       } else {
         puts $report "path $name $corner $check [path_slack $from $to $direction $corner]"
