@@ -74,16 +74,16 @@ synth_unit_slack = awk '/^Endpoint /{ \
 # anew, which the equivalence check needs for the state machines of
 # adm_ingress. Arguments: top, file list, defines, SDC, hints folder,
 # netlist, then the libraries with the macros last. SYNTH_THREADS sets the
-# thread count (4 if unset).
+# thread count.
+SYNTH_THREADS ?= 4
 synth_unit = $(SYNTH) --top $(1) -f $(2) $(addprefix -D ,$(3)) --sdc $(4) \
-	--same-polarity --reset rst --effort medium --threads $(or $(SYNTH_THREADS),4) \
+	--same-polarity --reset rst --effort medium --threads $(SYNTH_THREADS) \
 	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
 	--hints $(5) -o $(6) $(addprefix --lib ,$(7))
 
 # Synthesis of a whole block for layout: the flags of synth_unit with the
 # timing-first goal and the effort of synth.tcl, as synth_run_speed gives the
 # block. Arguments as for synth_unit.
-SYNTH_THREADS ?= 4
 synth_block_speed = $(SYNTH) --top $(1) -f $(2) $(addprefix -D ,$(3)) --sdc $(4) \
 	--same-polarity --reset rst --effort high --goal speed --threads $(SYNTH_THREADS) \
 	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
