@@ -45,18 +45,21 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(call pnr_judge,$(call unit_reports,$*)/6_signoff.rpt) > $(call unit_status,$*)
 	@echo "$*: `cat $(call unit_status,$*)`"; cat $(call unit_reports,$*)/6_signoff.rpt
 
-# Every unit is laid out and its routed netlist checked, and the target
-# fails if any unit did not pass both
+# Every engine unit and the whole risk gate are laid out and their routed
+# netlists checked, and the target fails if any of them did not pass both
 pnr:
 	@for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || echo "$$unit: layout did not finish"; \
 	  $(MAKE) --no-print-directory equiv-$$unit || echo "$$unit: equivalence not proved"; \
 	done
-	@failed=0; for unit in $(PNR_UNITS); do \
-	  layout=`cat $(call unit_dir,$$unit)/status 2>/dev/null || echo "not run"`; \
-	  equiv=`cat $(call unit_dir,$$unit)/equiv_status 2>/dev/null || echo "not run"`; \
+	@$(MAKE) --no-print-directory pnr-risk || echo "$(RISK_TOP): layout did not finish"
+	@$(MAKE) --no-print-directory equiv-risk || echo "$(RISK_TOP): equivalence not proved"
+	@failed=0; for unit in $(PNR_UNITS) $(RISK_TOP); do \
+	  folder=$(PNR_DIR)/$$unit; test $$unit = $(RISK_TOP) && folder=$(RISK_PNR_DIR); \
+	  layout=`cat $$folder/status 2>/dev/null || echo "not run"`; \
+	  equiv=`cat $$folder/equiv_status 2>/dev/null || echo "not run"`; \
 	  printf '%-24s layout %-40s equivalence %s\n' $$unit "$$layout" "$$equiv"; \
-	  case "$$layout $$equiv" in "pass pass") ;; *) failed=1 ;; esac; \
+	  case "$$layout $$equiv" in "pass pass"|"pass pass ("*) ;; *) failed=1 ;; esac; \
 	done; exit $$failed
 
 # Equivalence of each routed netlist to the RTL, guided by the hints of
@@ -77,7 +80,7 @@ $(addprefix equiv-,$(PNR_UNITS)): equiv-%:
 	  exit $$code
 
 equiv:
-	@failed=0; for unit in $(PNR_UNITS); do \
+	@failed=0; for unit in $(PNR_UNITS) risk; do \
 	  $(MAKE) --no-print-directory equiv-$$unit || failed=1; \
 	done; exit $$failed
 
