@@ -563,6 +563,12 @@ while ``m_axis_exec`` has room for every report in flight, so a stalled
 ``m_axis_exec`` stops reports and lets orders flow. The exact cycle in which
 a stream is stopped is not specified.
 
+The choice between the streams is made in the cycle itself, so
+``s_axis_order_tready`` depends on ``s_axis_exec_tvalid`` and
+``s_axis_exec_tready`` on ``s_axis_order_tvalid`` with no register between.
+Both valids must therefore arrive early enough in the cycle for the source
+of the other stream to see its ready.
+
 Every passed order leaves on ``m_axis_order`` and every rejected one on
 ``m_axis_reject`` in acceptance order. Every report leaves on
 ``m_axis_exec`` in acceptance order.
