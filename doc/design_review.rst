@@ -279,9 +279,10 @@ The gate's plan was reviewed before any of its RTL was written, by a reader
 who had not written it, in ordinary operation, at limits, errors and mode
 changes, and against the budgets (G1 to G5). Its specification and
 microarchitecture were then reviewed in the same way by another reader who
-had written neither, with the plan's fixes in place. Severity is high where
-a wrong order passes, a correct one is rejected, a message is lost, or a
-target cannot be met.
+had written neither, with the plan's fixes in place. The last two rows came
+up later, in the gate's port-level kill tests and in its layout. Severity is
+high where a wrong order passes, a correct one is rejected, a message is
+lost, or a target cannot be met.
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +327,8 @@ target cannot be met.
        positions by their own instrument and side on any slot, a CANCEL
        always passes, and software adjusts positions by signed amounts.
      - ``test_reset.test_reset_in_mid_traffic``,
-       ``test_kill.test_reset_sets_kill``
+       ``test_kill.test_reset_sets_kill``,
+       ``test_reset.test_kill_in_through_reset``
    * - Orders of 60 and 50 on one leg in consecutive cycles. Forwarding the
        first one's new exposure into the second one's decide needs about
        1.9 ns.
@@ -335,8 +337,9 @@ target cannot be met.
        check for both outcomes of the transaction ahead, and decide picks
        one by that transaction's registered pass.
      - ``test_limits.test_back_to_back_on_one_leg``,
-       ``test_targets.test_order_throughput``. The gate's synthesis has not
-       been run (known issue).
+       ``test_targets.test_order_throughput``. The decide loop has 419.7 ps
+       of setup slack before repair (``make synth-risk``) and 437.0 ps at
+       the slow corner after layout (``make pnr-risk``).
    * - Two orders on one leg. Prepare reads the 96-entry exposure flops,
        selects the delta of the transaction ahead and forms a sum of six or
        seven operands with the compare, longer than the path that G5 already
@@ -346,8 +349,10 @@ target cannot be met.
        leg that the transaction in decide writes taken from its write
        values, so prepare starts from registers. A two-cycle prepare is the
        fallback if the gate's synthesis shows a miss.
-     - Not measured yet: the gate's synthesis has not been run (known
-       issue).
+     - ``make synth-risk`` (prepare 408.9 ps of setup slack before
+       repair) and ``make pnr-risk`` (the exposure read into prepare
+       210.4 ps at the slow corner after layout), so the one-cycle prepare
+       stands.
    * - A throttle write at edge *W* and refills at *W* + *k* × period are
        defined at acceptance, but the buckets were read and written in
        decide, three cycles later, so an order accepted just before a refill
@@ -380,9 +385,10 @@ target cannot be met.
      - medium
      - The value in force just before the kill's own edge decides.
        Counters, sticky status bits and ``irq`` change at the same edge.
-     - ``test_risk_model.test_kill_on_error_judged_at_its_edge``,
-       ``test_risk_model.test_status_set_meets_clear``. No port-level test
-       of this race yet.
+     - ``test_kill.test_error_kill_meets_kill_on_error_write`` (the write
+       one edge before, at and after the kill's edge, setting and clearing),
+       ``test_risk_model.test_kill_on_error_judged_at_its_edge``,
+       ``test_risk_model.test_status_set_meets_clear``
    * - After a reset the strategy reuses slot 7 for a new NEW, and the OUT of
        the order that slot 7 held before the reset fits the new record and
        releases its reservation.
@@ -397,3 +403,22 @@ target cannot be met.
      - low
      - Each is stated once in the register section.
      - ``test_risk_model`` register cases
+   * - ``kill_in`` held high through a reset, and a ``STATUS`` read at the
+       first edge after it. The specification did not say which edge samples
+       the pin again after reset, which edge a read sees bit 3 at, or in
+       which cycle ``irq`` rises after its sticky bit.
+     - low
+     - The first edge with ``rst`` low samples the pin, a ``STATUS`` read
+       sees bit 3 as an order accepted at its AR edge would, and ``irq``
+       changes at the edge of its sticky bits.
+     - ``test_reset.test_kill_in_through_reset``,
+       ``test_reset.test_kill_in_changes_in_reset``,
+       ``test_kill.test_error_kill_meets_kill_on_error_write``
+   * - The layout's worst setup path runs from ``s_axis_exec_tvalid`` to
+       ``s_axis_order_tready`` with no register, which the specification
+       did not tell the integrator.
+     - low
+     - The specification states that each input stream's ready depends on
+       the other stream's valid within the cycle.
+     - ``make pnr-risk`` times the path within the port budgets at both
+       ends.
