@@ -94,6 +94,11 @@ GROUPS.test_service_cases := 4
 TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
 UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
 
+# The longest modules, longest first. Test and mutant runs start them ahead
+# of the rest, so that their last jobs end close together.
+TEST_FIRST := test_counters test_store test_config test_random test_service \
+	test_targets test_soak test_weights test_service_cases
+
 # Top-level tests that run once more from a random start state
 RANDOM_INIT_TESTS := $(filter test_registers test_stress,$(TOP_TESTS))
 RANDOM_INIT_SEED := 4099
@@ -120,7 +125,8 @@ TEST_JOBS := $(foreach test,$(TOP_TESTS),$(call top_job,$(test))) \
 	$(foreach test,$(UNIT_TESTS),$(call unit_job,$(test))) \
 	$(if $(wildcard dv/model/test_model.py),'test_model|dv/model/test_model.py|pytest|0')
 
-RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F)
+RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F) \
+	--first '$(TEST_FIRST)'
 
 test:
 	$(RUN_TESTS) $(SIM_RUNNER_ARGS) --build $(BUILD)/test $(TEST_JOBS)

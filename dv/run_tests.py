@@ -214,6 +214,75 @@ def run_job(job, options, root=REPO, test_filter=None, folder=None):
     return outcome
 
 
+class Slots:
+    """Job slots shared with make. A runner always has one slot of its own.
+    Under make -j every further job takes a token from make's jobserver and
+    hands it back when it ends, so that all targets of one make call share
+    its job count."""
+
+    def __init__(self):
+        self.fd = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                path = word.split(":", 1)[1]
+                if os.path.exists(path):
+                    self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+
+    def take(self):
+        # Without a jobserver the runner's own job count is the only limit
+        if self.fd is None:
+            return b"+"
+        try:
+            return os.read(self.fd, 1) or None
+        except BlockingIOError:
+            return None
+
+    def give(self, token):
+        if self.fd is not None:
+            os.write(self.fd, token)
+
+
+def run_all(function, items, limit):
+    """Calls function on every item, at most limit at once and within the
+    slots that make allows, and returns the results in the order of items."""
+    slots = Slots()
+    results = [None] * len(items)
+    waiting = list(range(len(items)))
+    running = {}
+    own_free = True
+    limit = max(1, limit)
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=limit) as pool:
+            while waiting or running:
+                while waiting and len(running) < limit:
+                    if own_free:
+                        token, own_free = b"", False
+                    else:
+                        token = slots.take()
+                        if token is None:
+                            break
+                    index = waiting.pop(0)
+                    running[pool.submit(function, items[index])] = (index, token)
+
+                # Poll for a token only while a job waits for one
+                hungry = bool(waiting) and len(running) < limit
+                done, _ = concurrent.futures.wait(
+                    running, timeout=0.5 if hungry else None,
+                    return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    index, token = running.pop(future)
+                    if token:
+                        slots.give(token)
+                    else:
+                        own_free = True
+                    results[index] = future.result()
+    finally:
+        for _, token in running.values():
+            if token:
+                slots.give(token)
+    return results
+
+
 _cache = {}
 
 
@@ -251,6 +320,13 @@ def add_sim_options(parser):
     parser.add_argument("--build-error-re", default="")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--build", default=os.path.join(REPO, "build", "test"))
+    parser.add_argument("--first", default="", help="job names to start first, in this order")
+
+
+def first_ordered(jobs, first):
+    # Long modules start first, so that the pool ends close together
+    rank = {name: index for index, name in enumerate(first.split())}
+    return sorted(jobs, key=lambda job: rank.get(job.name, len(rank)))
 
 
 def main():
@@ -264,8 +340,11 @@ def main():
 
     jobs = [parse_job(text) for text in options.job]
     known = read_known(options.known)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        outcomes = list(pool.map(lambda job: run_job(job, options), jobs))
+
+    # Started in the order of --first, reported in the order given
+    started = first_ordered(jobs, options.first)
+    outcomes = run_all(lambda job: run_job(job, options), started, options.jobs)
+    outcomes.sort(key=lambda outcome: jobs.index(outcome.job))
 
     passed = failed = 0
     unexpected = []
