@@ -200,12 +200,14 @@ test-risk:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-risk $(RISK_TEST_JOBS)
 
-# Mutants: each row of the table on a copy of rtl/, against its named test
+# Mutants: each row of the table on a copy of rtl/, against its named test.
+# MUTANT_REUSE names the build folder of a test run, whose outcomes of whole
+# modules then stand for the unmutated runs of exactly the same jobs.
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants --table $(MUTANT_TABLE) \
-	  $(TEST_JOBS)
+	  --first '$(TEST_FIRST)' $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE)) $(TEST_JOBS)
 
 # The gate's mutants, each on a copy of rtl/ against its named gate test
 
@@ -215,7 +217,7 @@ RISK_SURVIVORS := dv/mutants/risk_survivors.tsv
 mutants-risk:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants-risk --table $(RISK_MUTANT_TABLE) \
-	  --survivors $(RISK_SURVIVORS) $(RISK_TEST_JOBS)
+	  --survivors $(RISK_SURVIVORS) $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE)) $(RISK_TEST_JOBS)
 
 # Full-size synthesis at the ASAP7 slow corner with the register file macros
 

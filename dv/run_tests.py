@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
 import re
 import shlex
@@ -128,12 +130,74 @@ def blame_errors(results, log_lines, options):
     return unplaced
 
 
+def tree_digest(digest, top, suffixes=None):
+    for folder, subfolders, names in sorted(os.walk(top)):
+        subfolders[:] = sorted(name for name in subfolders if name != "__pycache__")
+        for name in sorted(names):
+            if suffixes and not name.endswith(suffixes):
+                continue
+            path = os.path.join(folder, name)
+            digest.update(os.path.relpath(path, top).encode() + b"\0")
+            with open(path, "rb") as handle:
+                digest.update(handle.read() + b"\0")
+
+
+def fingerprint(job, options, root, test_filter):
+    # Everything a run depends on: the job, the simulator command and report
+    # patterns, the RTL that the file lists point into, and the testbench
+    digest = hashlib.sha256()
+    fields = [job.name, job.module, job.top, job.seed, job.args, job.extra_files,
+              test_filter or "", options.sim, options.error_re, options.error_time_re,
+              str(options.ticks_per_ns), options.build_error_re, str(options.timeout)]
+    fields += options.files
+    digest.update("\0".join(fields).encode())
+    tree_digest(digest, os.path.join(root, "rtl"))
+    tree_digest(digest, os.path.join(REPO, "dv"), (".py", ".v", ".sv", ".vh", ".txt"))
+    return digest.hexdigest()
+
+
+def save_outcome(outcome, path, key):
+    record = {"fingerprint": key, "built": outcome.built, "reported": outcome.reported,
+              "timed_out": outcome.timed_out, "log": outcome.log,
+              "results": [vars(result) for result in outcome.results]}
+    with open(path, "w") as handle:
+        json.dump(record, handle)
+
+
+def load_outcome(job, path, key):
+    """The outcome of an earlier run of exactly this job, or None."""
+    try:
+        with open(path) as handle:
+            record = json.load(handle)
+    except (OSError, ValueError):
+        return None
+    if record.get("fingerprint") != key or not record.get("results"):
+        return None
+    return Outcome(job, [Result(**result) for result in record["results"]], record["built"],
+                   record["reported"], record["timed_out"], record["log"])
+
+
 def run_job(job, options, root=REPO, test_filter=None, folder=None):
     folder = folder or os.path.join(options.build, job.name)
     os.makedirs(folder, exist_ok=True)
+    record_path = os.path.join(folder, "outcome.json")
+    key = fingerprint(job, options, root, test_filter)
+    for stale in (record_path, os.path.join(folder, "results.xml")):
+        if os.path.exists(stale):
+            os.remove(stale)
+    outcome = run_job_once(job, options, root, test_filter, folder)
+    save_outcome(outcome, record_path, key)
+    return outcome
+
+
+def reuse_job(job, options, earlier, root=REPO, test_filter=None):
+    """The outcome that earlier/<name> recorded for the same job on the same inputs."""
+    key = fingerprint(job, options, root, test_filter)
+    return load_outcome(job, os.path.join(earlier, job.name, "outcome.json"), key)
+
+
+def run_job_once(job, options, root, test_filter, folder):
     results_path = os.path.join(folder, "results.xml")
-    if os.path.exists(results_path):
-        os.remove(results_path)
     module_path = os.path.join(REPO, job.module)
     module_dir, module_file = os.path.split(module_path)
     module = os.path.splitext(module_file)[0]

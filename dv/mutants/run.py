@@ -10,7 +10,6 @@ in survivors.tsv, with at most two waivers.
 """
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import shutil
@@ -74,11 +73,14 @@ def main():
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     parser.add_argument("--survivors", default=os.path.join(REPO, "dv", "mutants", "survivors.tsv"),
                         help="survivors that are proved equivalent or waived")
+    parser.add_argument("--reuse", help="build folder of a test run whose whole-module "
+                        "outcomes stand for the unmutated runs of the same jobs")
     parser.add_argument("job", nargs="+", help="test jobs as for run_tests.py")
     options = parser.parse_args()
     options.build = os.path.abspath(options.build)
 
-    jobs = {job.name: job for job in map(run_tests.parse_job, options.job)}
+    jobs = {job.name: job for job in
+            run_tests.first_ordered(map(run_tests.parse_job, options.job), options.first)}
     table = read_table(options.table)
     rows = [row for row in table if not options.only or row["id"] in options.only]
     if not rows:
@@ -93,6 +95,13 @@ def main():
         module, test = split_test(name)
         folder = os.path.join(options.build, "baseline", name)
         make_copy(folder)
+        # A run of the same job on the same inputs tells the same, so a test
+        # run's record of a whole module stands for it
+        if options.reuse and test is None:
+            outcome = run_tests.reuse_job(jobs[module], options, options.reuse, root=folder)
+            if outcome:
+                print(f"unmutated {name}: {verdict(outcome)}, from {options.reuse}")
+                return name, verdict(outcome)
         outcome = run_tests.run_job(jobs[module], options, root=folder, test_filter=test,
                                     folder=os.path.join(folder, "run"))
         return name, verdict(outcome)
@@ -112,10 +121,18 @@ def main():
             note = f"{failed[0].name}: {failed[0].reason}"[:120]
         return row, verdict(outcome), note
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        clean = dict(pool.map(baseline, sorted({row["test"] for row in rows})))
-        runnable = [row for row in rows if clean[row["test"]] == "survived"]
-        results = list(pool.map(mutant, runnable))
+    # The unmutated runs and the mutants share one pool, with no wait between
+    # them. A mutant whose test fails unmutated keeps no verdict of its own.
+    # Mutants start in the order of their modules in the job list, which
+    # puts the long modules first.
+    names = sorted({row["test"] for row in rows})
+    order = list(jobs)
+    queued = sorted(rows, key=lambda row: order.index(split_test(row["test"])[0]))
+    work = [("baseline", name) for name in names] + [("mutant", row) for row in queued]
+    done = run_tests.run_all(lambda item: baseline(item[1]) if item[0] == "baseline"
+                             else mutant(item[1]), work, options.jobs)
+    clean = dict(done[: len(names)])
+    results = [result for result in done[len(names):] if clean[result[0]["test"]] == "survived"]
     results += [(row, "test-fails-unmutated", clean[row["test"]]) for row in rows
                 if clean[row["test"]] != "survived"]
 
