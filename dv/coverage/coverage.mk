@@ -33,8 +33,8 @@ $(call coverage_bin,$(1)): $(COVERAGE_SOURCES)
 	verilator --cc --vpi --public-flat-rw --prefix Vtop -o Vtop --Mdir $(COVERAGE_DIR)/groups$(1)/obj \
 	  --exe --build -j $(JOBS) --timing --assert --timescale 1ns/1ps \
 	  -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
-	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
-	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  $$(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	  --top-module $(TOP) -GGROUPS=$(1) -f $(RTL_F) -f $(CHECKERS_F) \
 	  > $(COVERAGE_DIR)/groups$(1)/build.log 2>&1 || { tail -20 $(COVERAGE_DIR)/groups$(1)/build.log; exit 1; }
 endef
@@ -96,8 +96,8 @@ $(call risk_coverage_bin,$(1)): $(RISK_COVERAGE_SOURCES)
 	verilator --cc --vpi --public-flat-rw --prefix Vtop -o Vtop --Mdir $(RISK_COVERAGE_DIR)/$(1)/obj \
 	  --exe --build -j $(JOBS) --timing --assert --timescale 1ns/1ps \
 	  -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
-	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
-	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  $$(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	  --top-module $(RISK_TOP) -GGROUPS=$(word 1,$(subst x, ,$(1))) -GSLOTS=$(word 2,$(subst x, ,$(1))) \
 	  -f $(RISK_RTL_F) -f $(RISK_CHECKERS_F) \
 	  > $(RISK_COVERAGE_DIR)/$(1)/build.log 2>&1 || { tail -20 $(RISK_COVERAGE_DIR)/$(1)/build.log; exit 1; }
