@@ -1,27 +1,28 @@
 # Formal proofs at four groups with SymbiYosys
 
 FORMAL_DIR = $(abspath $(BUILD)/formal)
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 900
 
-# Longest first, so that two jobs finish close together
+# Longest first by their measured times, so that the last proofs end close
+# together. Past four jobs the longest proof alone sets the time.
 FORMAL_PROOFS := \
-	sched.snapshot_bound_equal \
 	sched.launch_bound_equal \
 	sched.walk_fixed \
-	sched.walk_slots_bounded \
-	sched.walk_cover \
+	sched.snapshot_bound_equal \
 	sched.build_sweep_high \
 	sched.build_sweep_low \
+	sched.walk_slots_bounded \
 	conflate.pick_dirty \
 	conflate.one_pick \
 	conflate.axis_stable \
-	sched.build_start \
+	sched.walk_cover \
 	sched.pending_kept \
 	sched.pending_exact \
 	sched.grant_spacing \
 	sched.no_loading_grant \
-	sched.switch_ready
+	sched.switch_ready \
+	sched.build_start
 
 FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 FORMAL_SOURCES = $(wildcard formal/*.sby formal/*.sv formal/*.v) rtl/adm_defs.vh \
@@ -29,11 +30,15 @@ FORMAL_SOURCES = $(wildcard formal/*.sby formal/*.sv formal/*.v) rtl/adm_defs.vh
 
 .PHONY: formal formal-proofs
 
+# Under make -j the proofs take their slots from make's jobserver, shared
+# with the other targets of that call, and FORMAL_JOBS applies otherwise
+FORMAL_PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(FORMAL_JOBS))
+
 # Every proof runs even when one fails, then the summary decides
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_RESULTS)
-	-@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-proofs
+	-@$(MAKE) --no-print-directory -k $(FORMAL_PARALLEL) formal-proofs
 	@for proof in $(FORMAL_PROOFS); do \
 	  cat $(FORMAL_DIR)/$$proof.result 2>/dev/null || echo "$$proof: ERROR (no result)"; \
 	done
