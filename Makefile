@@ -22,7 +22,43 @@ UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 .PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
 	lint-checkers elab test test-verilator mutants synth tools-check clean
 
-ci: lint lint-risk elab elab-risk test test-risk coverage coverage-risk formal formal-risk mutants mutants-risk
+# One make call runs every check of both blocks and shares JOBS slots among
+# them through make's jobserver, so that the proofs, which use few cores,
+# overlap the simulations. The mutants of a block follow its tests and take
+# their outcomes of whole modules for the unmutated runs of the same jobs.
+# Steps start in this order, the longest chains first, and each prints its
+# wall and CPU time.
+CI_STEPS := ci-formal ci-formal-risk ci-tests ci-tests-risk ci-coverage ci-coverage-risk \
+	ci-lint ci-lint-risk ci-elab ci-elab-risk
+
+ci:
+	@mkdir -p $(BUILD)
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(CI_STEPS)
+
+# A target in a shell of its own, whose times then count that target alone
+define ci_step
+sh -c 'start=$$(date +%s); $(MAKE) --no-print-directory $(1) $(2); status=$$?; \
+  times > $(BUILD)/ci-$(1).times; \
+  echo "ci: $(1) took $$(($$(date +%s) - start)) s, CPU $$(tail -1 $(BUILD)/ci-$(1).times) (user, system), exit $$status"; \
+  exit $$status'
+endef
+
+.PHONY: $(CI_STEPS)
+$(filter-out ci-tests ci-tests-risk,$(CI_STEPS)): ci-%:
+	@$(call ci_step,$*)
+
+# The tests, then the mutants, whatever the tests gave
+ci-tests:
+	@status=0; \
+	$(call ci_step,test) || status=1; \
+	$(call ci_step,mutants,MUTANT_REUSE=$(BUILD)/test) || status=1; \
+	exit $$status
+
+ci-tests-risk:
+	@status=0; \
+	$(call ci_step,test-risk) || status=1; \
+	$(call ci_step,mutants-risk,MUTANT_REUSE=$(BUILD)/test-risk) || status=1; \
+	exit $$status
 
 # Every tool that ci and synth call, with its version
 tools-check:
