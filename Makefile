@@ -31,9 +31,14 @@ UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 CI_STEPS := ci-formal ci-formal-risk ci-tests ci-tests-risk ci-coverage ci-coverage-risk \
 	ci-lint ci-lint-risk ci-elab ci-elab-risk
 
+# The test runners find make's job slots through its named pipe, which make
+# 4.4 brought. An older make runs the steps one after another, each on every
+# core as before.
+CI_JOBS := $(if $(filter 3.% 4.0% 4.1% 4.2% 4.3%,$(MAKE_VERSION)),1,$(JOBS))
+
 ci:
 	@mkdir -p $(BUILD)
-	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(CI_STEPS)
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target $(CI_STEPS)
 
 # A target in a shell of its own, whose times then count that target alone
 define ci_step
@@ -237,8 +242,9 @@ test-risk:
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-risk $(RISK_TEST_JOBS)
 
 # Mutants: each row of the table on a copy of rtl/, against its named test.
-# MUTANT_REUSE names the build folder of a test run, whose outcomes of whole
-# modules then stand for the unmutated runs of exactly the same jobs.
+# MUTANT_REUSE names the build folder of a test run made just before on the
+# same tree, as make ci does. Its outcomes of whole modules then stand for the
+# unmutated runs of exactly the same jobs on the same RTL and testbench.
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F) \
