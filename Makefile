@@ -22,7 +22,48 @@ UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 .PHONY: ci lint lint-verilator lint-verilator-macros lint-slang lint-slang-macros \
 	lint-checkers elab test test-verilator mutants synth tools-check clean
 
-ci: lint lint-risk elab elab-risk test test-risk coverage coverage-risk formal formal-risk mutants mutants-risk
+# One make call runs every check of both blocks and shares JOBS slots among
+# them through make's jobserver, so that the proofs, which use few cores,
+# overlap the simulations. The mutants of a block follow its tests and take
+# their outcomes of whole modules for the unmutated runs of the same jobs.
+# Steps start in this order, the longest chains first, and each prints its
+# wall and CPU time.
+CI_STEPS := ci-formal ci-formal-risk ci-tests ci-tests-risk ci-coverage ci-coverage-risk \
+	ci-lint ci-lint-risk ci-elab ci-elab-risk
+
+# The test runners find make's job slots through its named pipe, which make
+# 4.4 brought. An older make runs the steps one after another, each on every
+# core as before.
+CI_JOBS := $(if $(filter 3.% 4.0% 4.1% 4.2% 4.3%,$(MAKE_VERSION)),1,$(JOBS))
+
+ci:
+	@mkdir -p $(BUILD)
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) --output-sync=target $(CI_STEPS)
+
+# A target in a shell of its own, whose times then count that target alone
+define ci_step
+sh -c 'start=$$(date +%s); $(MAKE) --no-print-directory $(1) $(2); status=$$?; \
+  times > $(BUILD)/ci-$(1).times; \
+  echo "ci: $(1) took $$(($$(date +%s) - start)) s, CPU $$(tail -1 $(BUILD)/ci-$(1).times) (user, system), exit $$status"; \
+  exit $$status'
+endef
+
+.PHONY: $(CI_STEPS)
+$(filter-out ci-tests ci-tests-risk,$(CI_STEPS)): ci-%:
+	@$(call ci_step,$*)
+
+# The tests, then the mutants, whatever the tests gave
+ci-tests:
+	@status=0; \
+	$(call ci_step,test) || status=1; \
+	$(call ci_step,mutants,MUTANT_REUSE=$(BUILD)/test) || status=1; \
+	exit $$status
+
+ci-tests-risk:
+	@status=0; \
+	$(call ci_step,test-risk) || status=1; \
+	$(call ci_step,mutants-risk,MUTANT_REUSE=$(BUILD)/test-risk) || status=1; \
+	exit $$status
 
 # Every tool that ci and synth call, with its version
 tools-check:
@@ -94,6 +135,11 @@ GROUPS.test_service_cases := 4
 TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
 UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
 
+# The longest modules, longest first. Test and mutant runs start them ahead
+# of the rest, so that their last jobs end close together.
+TEST_FIRST := test_counters test_store test_config test_random test_service \
+	test_targets test_soak test_weights test_service_cases
+
 # Top-level tests that run once more from a random start state
 RANDOM_INIT_TESTS := $(filter test_registers test_stress,$(TOP_TESTS))
 RANDOM_INIT_SEED := 4099
@@ -120,7 +166,8 @@ TEST_JOBS := $(foreach test,$(TOP_TESTS),$(call top_job,$(test))) \
 	$(foreach test,$(UNIT_TESTS),$(call unit_job,$(test))) \
 	$(if $(wildcard dv/model/test_model.py),'test_model|dv/model/test_model.py|pytest|0')
 
-RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F)
+RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F) \
+	--first '$(TEST_FIRST)'
 
 test:
 	$(RUN_TESTS) $(SIM_RUNNER_ARGS) --build $(BUILD)/test $(TEST_JOBS)
@@ -194,12 +241,15 @@ test-risk:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-risk $(RISK_TEST_JOBS)
 
-# Mutants: each row of the table on a copy of rtl/, against its named test
+# Mutants: each row of the table on a copy of rtl/, against its named test.
+# MUTANT_REUSE names the build folder of a test run made just before on the
+# same tree, as make ci does. Its outcomes of whole modules then stand for the
+# unmutated runs of exactly the same jobs on the same RTL and testbench.
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RTL_F) $(CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants --table $(MUTANT_TABLE) \
-	  $(TEST_JOBS)
+	  --first '$(TEST_FIRST)' $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE)) $(TEST_JOBS)
 
 # The gate's mutants, each on a copy of rtl/ against its named gate test
 
@@ -212,7 +262,8 @@ MUTANT_IDS ?=
 mutants-risk:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(RISK_RTL_F) $(RISK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants-risk --table $(RISK_MUTANT_TABLE) \
-	  --survivors $(RISK_SURVIVORS) $(RISK_TEST_JOBS) $(if $(strip $(MUTANT_IDS)),--only $(MUTANT_IDS))
+	  --survivors $(RISK_SURVIVORS) $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE)) $(RISK_TEST_JOBS) \
+	  $(if $(strip $(MUTANT_IDS)),--only $(MUTANT_IDS))
 
 # Full-size synthesis at the ASAP7 slow corner with the register file macros
 
