@@ -1,6 +1,24 @@
 // Risk gate properties at two groups and four slots, as immediate assertions for SymbiYosys
 `include "adm_risk_defs.vh"
 
+// A proof assumes the helpers that another task proves, and asserts the rest
+`ifdef ASSUME_STAGES
+`define STAGE_CHECK assume
+`else
+`define STAGE_CHECK assert
+`endif
+`ifdef ASSUME_STEP
+`define STEP_CHECK assume
+`else
+`define STEP_CHECK assert
+`endif
+`ifdef ASSUME_RESERVATIONS
+`define RESERVE_CHECK assume
+`else
+`define RESERVE_CHECK assert
+`endif
+
+
 module adm_risk_props #(
     parameter GROUPS = 2,
     parameter SLOTS  = 4
@@ -15,8 +33,7 @@ module adm_risk_props #(
     input logic [`RISK_EXEC_DATA_W-1:0] s_axis_exec_tdata,
     input logic m_axis_exec_tready,
     input logic kill_in,
-    input logic [2:0] watch_pick,
-    input logic [3:0] watch_leg
+    input logic [2:0] watch_pick
 );
 
   localparam SLOT_W = $clog2(SLOTS);
@@ -486,23 +503,9 @@ module adm_risk_props #(
 `endif
 
 `ifdef CHECK_RESERVATIONS
-  // One leg, chosen freely in the first cycle and held, stands for every
-  // leg. Its reservations are kept from the slot writes: the old record's
-  // reservation comes off and the new one goes on.
-  logic [$clog2(ENTRIES)-1:0] watch_leg_reg;
-  logic [OPEN_W-1:0] buy_sum_reg;
-  logic [OPEN_W-1:0] sell_sum_reg;
-
-  always_ff @(posedge clk) begin
-    if (first) begin
-      watch_leg_reg <= watch_leg;
-    end
-  end
-
-  always_comb begin
-    assume (int'(watch_leg_reg) < ENTRIES);
-  end
-
+  // B and S of every leg against the sums of the reservations of the slot
+  // records as they stand after the write register, whose transaction the
+  // flops already hold
   function automatic logic [1:0] leg_sides(input logic [FULL_W-1:0] rec, input int leg);
     legs_t legs;
     int base;
@@ -520,30 +523,30 @@ module adm_risk_props #(
     end
   endfunction
 
-  wire [1:0] old_sides = leg_sides(old_record, int'(watch_leg_reg));
-  wire [1:0] new_sides = leg_sides(new_record, int'(watch_leg_reg));
-  wire [OPEN_W-1:0] old_amount = OPEN_W'(reservation(old_record));
-  wire [OPEN_W-1:0] new_amount = OPEN_W'(reservation(new_record));
-  wire [OPEN_W-1:0] buy_sum_next = buy_sum_reg +
-      ((write_en && new_sides[1]) ? new_amount : '0) - ((write_en && old_sides[1]) ? old_amount : '0);
-  wire [OPEN_W-1:0] sell_sum_next = sell_sum_reg +
-      ((write_en && new_sides[0]) ? new_amount : '0) - ((write_en && old_sides[0]) ? old_amount : '0);
+  logic [OPEN_W-1:0] buy_total[ENTRIES];
+  logic [OPEN_W-1:0] sell_total[ENTRIES];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      buy_sum_reg  <= '0;
-      sell_sum_reg <= '0;
-    end else begin
-      buy_sum_reg  <= buy_sum_next;
-      sell_sum_reg <= sell_sum_next;
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      buy_total[e]  = '0;
+      sell_total[e] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (leg_sides(record[s], e) == 2'b10) begin
+          buy_total[e] = buy_total[e] + OPEN_W'(reservation(record[s]));
+        end
+        if (leg_sides(record[s], e) == 2'b01) begin
+          sell_total[e] = sell_total[e] + OPEN_W'(reservation(record[s]));
+        end
+      end
     end
   end
 
-  // The flops already hold the transaction in the write register
   always_comb begin
     if (!rst) begin
-      assert (buy[watch_leg_reg] == buy_sum_next);
-      assert (sell[watch_leg_reg] == sell_sum_next);
+      for (int e = 0; e < ENTRIES; e++) begin
+        `RESERVE_CHECK (buy[e] == buy_total[e]);
+        `RESERVE_CHECK (sell[e] == sell_total[e]);
+      end
     end
   end
 `endif
@@ -710,12 +713,367 @@ module adm_risk_props #(
   end
 `endif
 
+`ifdef STAGE_INVARIANTS
+  // Induction helpers for the reservation sums and the limit. Every stage
+  // register of the slot, exposure and check units agrees with the others
+  // and with the state it was computed from, so the induction step starts
+  // only from states that a trace can reach.
+  localparam LEG_W = POS_W + 2 * OPEN_W;
+
+  function automatic logic [`RISK_GROUP_FIELD_W+`RISK_INSTR_W:0] fields_of(
+      input logic [FULL_W-1:0] rec);
+    fields_of = {rec[`RISK_REC_GROUP], rec[`RISK_REC_INSTR], rec[`RISK_REC_SIDE]};
+  endfunction
+
+  function automatic logic fits_of(input logic [FULL_W-1:0] rec,
+                                   input logic [`RISK_GROUP_FIELD_W+`RISK_INSTR_W:0] fields);
+    fits_of = rec[IN_USE] && (fields_of(rec) == fields);
+  endfunction
+
+  // Leg decode of a transaction's fields, as the exposure keeps it
+  function automatic logic legs_agree(
+      input logic [`RISK_GROUP_FIELD_W+`RISK_INSTR_W:0] fields, input logic two,
+      input logic [6:0] index0, input logic [6:0] index1, input logic leg0_buy);
+    legs_t legs;
+    int base;
+    legs = instrument_legs(fields[`RISK_INSTR_W:1]);
+    base = int'(fields[`RISK_GROUP_FIELD_W+`RISK_INSTR_W:`RISK_INSTR_W+1]) * `RISK_EXPIRATIONS;
+    legs_agree = (two == legs.two) && (int'(index0) == base + int'(legs.front)) &&
+        (!legs.two || (int'(index1) == base + int'(legs.back))) &&
+        (leg0_buy == (fields[0] == `RISK_SIDE_BUY)) &&
+        (int'(fields[`RISK_GROUP_FIELD_W+`RISK_INSTR_W:`RISK_INSTR_W+1]) < GROUPS) &&
+        (fields[`RISK_INSTR_W:1] <= `RISK_INSTR_MAX);
+  endfunction
+
+  // Amount a record reserves on one leg, buy side high
+  function automatic logic [2*OPEN_W-1:0] reserved_on(input logic [FULL_W-1:0] rec,
+                                                      input int leg);
+    legs_t legs;
+    int base;
+    logic front_buy;
+    logic [OPEN_W-1:0] amount;
+    legs = instrument_legs(rec[`RISK_REC_INSTR]);
+    base = int'(rec[`RISK_REC_GROUP]) * `RISK_EXPIRATIONS;
+    front_buy = rec[`RISK_REC_SIDE] == `RISK_SIDE_BUY;
+    amount = OPEN_W'(reservation(rec));
+    reserved_on = '0;
+    if (rec[IN_USE] && (int'(rec[`RISK_REC_GROUP]) < GROUPS)) begin
+      if (base + int'(legs.front) == leg) begin
+        reserved_on = front_buy ? {amount, OPEN_W'(0)} : {OPEN_W'(0), amount};
+      end else if (legs.two && (base + int'(legs.back) == leg)) begin
+        reserved_on = front_buy ? {OPEN_W'(0), amount} : {amount, OPEN_W'(0)};
+      end
+    end
+  endfunction
+
+  wire [FULL_W-1:0] ram_word = {1'b1, dut.u_slots.ram_rd_data};
+  wire [FULL_W-1:0] fetch_stored = dut.u_slots.fetch_old_hit_reg ?
+      dut.u_slots.fetch_old_record_reg : dut.u_slots.fetch_in_use_reg ? ram_word : '0;
+
+  legs_t read_legs;
+  assign read_legs = instrument_legs(dut.rd_instr);
+  wire read_touch = dut.rd_valid && (((dut.rd_kind == `RISK_KIND_ORDER) &&
+      (dut.rd_format == `RISK_REASON_NONE) &&
+      ((dut.rd_op == `RISK_OP_NEW) || (dut.rd_op == `RISK_OP_REPLACE))) ||
+      ((dut.rd_kind == `RISK_KIND_EXEC) && !dut.rd_malformed));
+
+  // Stage agreement between the units
+  always_comb begin
+    if (!rst) begin
+      if (read_touch) begin
+        `STAGE_CHECK ((int'(dut.rd_group) < GROUPS) && (dut.rd_instr <= `RISK_INSTR_MAX));
+        `STAGE_CHECK ((dut.rd_two_legs == read_legs.two) && (dut.rd_leg0_exp == read_legs.front) &&
+                (!read_legs.two || (dut.rd_leg1_exp == read_legs.back)) &&
+                (dut.rd_leg0_buy == (dut.rd_side == `RISK_SIDE_BUY)));
+      end
+      if (dut.rd_valid && (dut.rd_kind == `RISK_KIND_ORDER) &&
+          (dut.rd_format == `RISK_REASON_NONE)) begin
+        `STAGE_CHECK ((dut.rd_op == `RISK_OP_NEW) || (dut.rd_op == `RISK_OP_REPLACE) ||
+                (dut.rd_op == `RISK_OP_CANCEL));
+      end
+      if (dut.rd_valid) begin
+        `STAGE_CHECK (dut.rd_kind != 2'd3);
+      end
+      `STAGE_CHECK (dut.u_slots.fetch_valid_reg == dut.u_check.fetch_valid_reg);
+      `STAGE_CHECK (dut.u_slots.prepare_valid_reg == dut.u_check.prepare_valid_reg);
+      `STAGE_CHECK (dut.u_slots.decide_valid_reg == dut.u_check.decide_valid_reg);
+
+      `STAGE_CHECK (dut.u_slots.fetch_touch_reg == (dut.u_slots.fetch_order_reg ||
+               (dut.u_slots.fetch_report_reg && !dut.u_slots.fetch_malformed_reg)));
+      `STAGE_CHECK (dut.u_slots.prepare_touch_reg == (dut.u_slots.prepare_order_reg ||
+               (dut.u_slots.prepare_report_reg && !dut.u_slots.prepare_malformed_reg)));
+      `STAGE_CHECK (!dut.u_slots.fetch_order_reg || (dut.u_slots.fetch_valid_reg &&
+               !dut.u_slots.fetch_report_reg && dut.u_check.fetch_checked_reg &&
+               (dut.u_check.fetch_kind_reg == `RISK_KIND_ORDER) &&
+               ((dut.u_slots.fetch_op_reg == `RISK_OP_NEW) ||
+                (dut.u_slots.fetch_op_reg == `RISK_OP_REPLACE))));
+      `STAGE_CHECK (!dut.u_slots.prepare_order_reg || (dut.u_slots.prepare_valid_reg &&
+               !dut.u_slots.prepare_report_reg && dut.u_check.prepare_checked_reg &&
+               (dut.u_check.prepare_kind_reg == `RISK_KIND_ORDER) &&
+               ((dut.u_slots.prepare_op_reg == `RISK_OP_NEW) ||
+                (dut.u_slots.prepare_op_reg == `RISK_OP_REPLACE))));
+      `STAGE_CHECK (!dut.u_slots.fetch_report_reg || (dut.u_slots.fetch_valid_reg &&
+               !dut.u_check.fetch_checked_reg &&
+               (dut.u_check.fetch_kind_reg == `RISK_KIND_EXEC)));
+      `STAGE_CHECK (!dut.u_slots.prepare_report_reg || (dut.u_slots.prepare_valid_reg &&
+               !dut.u_check.prepare_checked_reg &&
+               (dut.u_check.prepare_kind_reg == `RISK_KIND_EXEC)));
+      `STAGE_CHECK (!dut.u_slots.decide_touch_reg || dut.u_slots.decide_valid_reg);
+      `STAGE_CHECK (!dut.u_slots.decide_report_reg || (dut.u_slots.decide_valid_reg &&
+               !dut.u_check.decide_checked_reg));
+      `STAGE_CHECK (!(dut.u_slots.decide_touch_reg && !dut.u_slots.decide_report_reg) ||
+               dut.u_check.decide_checked_reg);
+
+      `STAGE_CHECK (dut.u_exposure.fetch_order_reg == dut.u_slots.fetch_order_reg);
+      `STAGE_CHECK (dut.u_exposure.prepare_order_reg == dut.u_slots.prepare_order_reg);
+      `STAGE_CHECK (dut.u_exposure.fetch_report_reg == (dut.u_slots.fetch_report_reg &&
+               !dut.u_slots.fetch_malformed_reg));
+      `STAGE_CHECK (dut.u_exposure.prepare_report_reg == (dut.u_slots.prepare_report_reg &&
+               !dut.u_slots.prepare_malformed_reg));
+      `STAGE_CHECK (dut.u_exposure.fetch_replace_reg == (dut.u_slots.fetch_order_reg &&
+               (dut.u_slots.fetch_op_reg == `RISK_OP_REPLACE)));
+      `STAGE_CHECK (dut.u_exposure.prepare_replace_reg == (dut.u_slots.prepare_order_reg &&
+               (dut.u_slots.prepare_op_reg == `RISK_OP_REPLACE)));
+      `STAGE_CHECK (dut.u_exposure.fetch_legs_reg == (dut.u_exposure.fetch_order_reg ||
+               dut.u_exposure.fetch_report_reg || dut.u_exposure.fetch_adjust_reg));
+      `STAGE_CHECK (dut.u_exposure.prepare_legs_reg == (dut.u_exposure.prepare_order_reg ||
+               dut.u_exposure.prepare_report_reg || dut.u_exposure.prepare_adjust_reg));
+      `STAGE_CHECK (!dut.u_exposure.fetch_adjust_reg || (dut.u_slots.fetch_valid_reg &&
+               !dut.u_slots.fetch_order_reg && !dut.u_slots.fetch_report_reg &&
+               (dut.u_check.fetch_kind_reg == `RISK_KIND_ADJUST) &&
+               !dut.u_check.fetch_checked_reg));
+      `STAGE_CHECK (!dut.u_exposure.prepare_adjust_reg || (dut.u_slots.prepare_valid_reg &&
+               !dut.u_slots.prepare_order_reg && !dut.u_slots.prepare_report_reg &&
+               (dut.u_check.prepare_kind_reg == `RISK_KIND_ADJUST) &&
+               !dut.u_check.prepare_checked_reg));
+      `STAGE_CHECK (dut.u_exposure.fetch_qty_reg == dut.u_slots.fetch_qty_reg);
+      `STAGE_CHECK (dut.u_exposure.prepare_qty_reg == dut.u_slots.prepare_qty_reg);
+      `STAGE_CHECK (dut.u_exposure.fetch_exec_type_reg == dut.u_slots.fetch_exec_type_reg);
+      `STAGE_CHECK (dut.u_exposure.prepare_exec_type_reg == dut.u_slots.prepare_exec_type_reg);
+      `STAGE_CHECK (dut.u_exposure.fetch_done_reg == dut.u_slots.fetch_done_reg);
+      `STAGE_CHECK (dut.u_exposure.prepare_done_reg == dut.u_slots.prepare_done_reg);
+      if (dut.u_exposure.fetch_order_reg || dut.u_exposure.fetch_report_reg) begin
+        `STAGE_CHECK (legs_agree(dut.u_slots.fetch_fields_reg, dut.u_exposure.fetch_two_reg,
+                           dut.u_exposure.fetch_index0_reg, dut.u_exposure.fetch_index1_reg,
+                           dut.u_exposure.fetch_leg0_buy_reg));
+      end else begin
+        `STAGE_CHECK (!dut.u_exposure.fetch_two_reg);
+      end
+      if (dut.u_exposure.prepare_order_reg || dut.u_exposure.prepare_report_reg) begin
+        `STAGE_CHECK (legs_agree(dut.u_slots.prepare_fields_reg, dut.u_exposure.prepare_two_reg,
+                           dut.u_exposure.prepare_index0_reg, dut.u_exposure.prepare_index1_reg,
+                           dut.u_exposure.prepare_leg0_buy_reg));
+      end else begin
+        `STAGE_CHECK (!dut.u_exposure.prepare_two_reg);
+      end
+      if (dut.u_exposure.fetch_legs_reg) begin
+        `STAGE_CHECK (int'(dut.u_exposure.fetch_index0_reg) < ENTRIES);
+      end
+      if (dut.u_exposure.prepare_legs_reg) begin
+        `STAGE_CHECK (int'(dut.u_exposure.prepare_index0_reg) < ENTRIES);
+      end
+
+      `STAGE_CHECK (dut.u_exposure.decide_order_reg == (dut.u_slots.decide_touch_reg &&
+               !dut.u_slots.decide_report_reg));
+      `STAGE_CHECK (dut.u_exposure.decide_report_reg == (dut.u_slots.decide_touch_reg &&
+               dut.u_slots.decide_report_reg));
+      `STAGE_CHECK (dut.u_exposure.decide_legs_reg == (dut.u_exposure.decide_order_reg ||
+               dut.u_exposure.decide_report_reg || dut.u_exposure.decide_adjust_reg));
+      `STAGE_CHECK (!dut.u_exposure.decide_adjust_reg || (dut.u_slots.decide_valid_reg &&
+               !dut.u_slots.decide_touch_reg && !dut.u_slots.decide_report_reg &&
+               (dut.u_check.decide_kind_reg == `RISK_KIND_ADJUST) &&
+               !dut.u_check.decide_checked_reg));
+      `STAGE_CHECK (!dut.u_exposure.decide_two_reg || (dut.u_exposure.decide_order_reg ||
+               dut.u_exposure.decide_report_reg));
+      if (dut.u_exposure.decide_legs_reg) begin
+        `STAGE_CHECK (int'(dut.u_exposure.decide_index0_reg) < ENTRIES);
+      end
+      if (!dut.u_exposure.decide_order_reg && !dut.u_exposure.decide_report_reg) begin
+        `STAGE_CHECK (dut.u_exposure.decide_open0_reg == '0);
+        `STAGE_CHECK (dut.u_exposure.decide_open1_reg == '0);
+      end
+      if (dut.u_exposure.decide_two_reg) begin
+        `STAGE_CHECK (int'(dut.u_exposure.decide_index1_reg) < ENTRIES);
+        `STAGE_CHECK (dut.u_exposure.decide_index0_reg != dut.u_exposure.decide_index1_reg);
+      end
+    end
+  end
+
+  // Records and leg state forwarded into each stage
+  // Side of the meeting leg ahead, sell side high
+  function automatic logic [1:0] meet_sides(input logic [1:0] meet, input logic bought0);
+    meet_sides = {(meet[0] && !bought0) || (meet[1] && bought0),
+                  (meet[0] && bought0) || (meet[1] && !bought0)};
+  endfunction
+
+  logic [1:0] ahead_meet0;
+  logic [1:0] ahead_meet1;
+
+  always_comb begin
+    ahead_meet0 = {
+      dut.u_exposure.prepare_legs_reg && dut.u_exposure.decide_two_reg &&
+          (dut.u_exposure.decide_index1_reg == dut.u_exposure.prepare_index0_reg),
+      dut.u_exposure.prepare_legs_reg && dut.u_exposure.decide_legs_reg &&
+          (dut.u_exposure.decide_index0_reg == dut.u_exposure.prepare_index0_reg)
+    };
+    ahead_meet1 = {
+      dut.u_exposure.prepare_two_reg && dut.u_exposure.decide_two_reg &&
+          (dut.u_exposure.decide_index1_reg == dut.u_exposure.prepare_index1_reg),
+      dut.u_exposure.prepare_two_reg && dut.u_exposure.decide_legs_reg &&
+          (dut.u_exposure.decide_index0_reg == dut.u_exposure.prepare_index1_reg)
+    };
+    if (!rst) begin
+      if (dut.u_slots.fetch_valid_reg) begin
+        `STAGE_CHECK (fetch_stored == table_reg[dut.u_slots.fetch_slot_reg]);
+      end
+      if (dut.u_slots.prepare_valid_reg) begin
+        `STAGE_CHECK (dut.u_slots.prepare_base_reg == record[dut.u_slots.prepare_slot_reg]);
+        `STAGE_CHECK (dut.u_slots.prepare_base_fits_reg ==
+                fits_of(dut.u_slots.prepare_base_reg, dut.u_slots.prepare_fields_reg));
+      end
+      `STAGE_CHECK (dut.u_slots.prepare_forward1_reg == (dut.u_slots.prepare_valid_reg &&
+               dut.u_slots.decide_touch_reg &&
+               (dut.u_slots.decide_slot_reg == dut.u_slots.prepare_slot_reg)));
+      `STAGE_CHECK (dut.u_slots.prepare_forward0_reg == (dut.u_slots.prepare_forward1_reg &&
+               dut.u_slots.decide_report_reg));
+      if (dut.u_slots.decide_after0_reg[IN_USE]) begin
+        `STAGE_CHECK (dut.u_slots.prepare_ahead_match0_reg ==
+                (fields_of(dut.u_slots.decide_after0_reg) == dut.u_slots.prepare_fields_reg));
+      end
+      if (dut.u_slots.decide_after1_reg[IN_USE]) begin
+        `STAGE_CHECK (dut.u_slots.prepare_ahead_match1_reg ==
+                (fields_of(dut.u_slots.decide_after1_reg) == dut.u_slots.prepare_fields_reg));
+      end
+
+      if (dut.u_exposure.prepare_legs_reg) begin
+        `STAGE_CHECK (dut.u_exposure.prepare_leg0_reg == {
+                dut.u_exposure.entry_position[dut.u_exposure.prepare_index0_reg],
+                dut.u_exposure.entry_buy[dut.u_exposure.prepare_index0_reg],
+                dut.u_exposure.entry_sell[dut.u_exposure.prepare_index0_reg]});
+      end
+      if (dut.u_exposure.prepare_two_reg) begin
+        `STAGE_CHECK (dut.u_exposure.prepare_leg1_reg == {
+                dut.u_exposure.entry_position[dut.u_exposure.prepare_index1_reg],
+                dut.u_exposure.entry_buy[dut.u_exposure.prepare_index1_reg],
+                dut.u_exposure.entry_sell[dut.u_exposure.prepare_index1_reg]});
+      end
+      `STAGE_CHECK (dut.u_exposure.prepare_ahead_leg0_reg == ahead_meet0);
+      `STAGE_CHECK (dut.u_exposure.prepare_ahead_leg1_reg == ahead_meet1);
+      `STAGE_CHECK (dut.u_exposure.prepare_ahead_side0_reg == meet_sides(ahead_meet0,
+              dut.u_exposure.decide_leg0_buy_reg));
+      `STAGE_CHECK (dut.u_exposure.prepare_ahead_side1_reg == meet_sides(ahead_meet1,
+              dut.u_exposure.decide_leg0_buy_reg));
+      if (dut.u_exposure.decide_legs_reg) begin
+        `STAGE_CHECK (dut.u_exposure.current0 == {
+                dut.u_exposure.entry_position[dut.u_exposure.decide_index0_reg],
+                dut.u_exposure.entry_buy[dut.u_exposure.decide_index0_reg],
+                dut.u_exposure.entry_sell[dut.u_exposure.decide_index0_reg]});
+      end
+      if (dut.u_exposure.decide_two_reg) begin
+        `STAGE_CHECK (dut.u_exposure.current1 == {
+                dut.u_exposure.entry_position[dut.u_exposure.decide_index1_reg],
+                dut.u_exposure.entry_buy[dut.u_exposure.decide_index1_reg],
+                dut.u_exposure.entry_sell[dut.u_exposure.decide_index1_reg]});
+      end
+
+      // An order only adds to the open quantities and a report only takes off
+      if (dut.u_exposure.decide_order_reg) begin
+        `STAGE_CHECK (!dut.u_exposure.decide_open0_reg[QTY_W] &&
+                      !dut.u_exposure.decide_open1_reg[QTY_W]);
+      end
+      if (dut.u_exposure.decide_report_reg) begin
+        `STAGE_CHECK ($signed(dut.u_exposure.decide_open0_reg) <= 0 &&
+                      $signed(dut.u_exposure.decide_open1_reg) <= 0);
+      end
+
+      // Position deltas fit the 32-bit amounts they come from
+      `STAGE_CHECK (dut.u_exposure.prepare_raise0_reg[32] == dut.u_exposure.prepare_raise0_reg[31]);
+      `STAGE_CHECK (dut.u_exposure.prepare_raise1_reg[32] == dut.u_exposure.prepare_raise1_reg[31]);
+      `STAGE_CHECK (dut.u_exposure.decide_raise0_reg[32] == dut.u_exposure.decide_raise0_reg[31]);
+      `STAGE_CHECK (dut.u_exposure.decide_raise1_reg[32] == dut.u_exposure.decide_raise1_reg[31]);
+      `STAGE_CHECK (dut.u_exposure.prepare_lower0_reg == -dut.u_exposure.prepare_raise0_reg);
+      `STAGE_CHECK (dut.u_exposure.prepare_lower1_reg == -dut.u_exposure.prepare_raise1_reg);
+      `STAGE_CHECK (dut.u_exposure.decide_lower0_reg == -dut.u_exposure.decide_raise0_reg);
+      `STAGE_CHECK (dut.u_exposure.decide_lower1_reg == -dut.u_exposure.decide_raise1_reg);
+
+      // The two passes of the unit ahead differ only for a transaction
+      // without legs or slot, and then the candidates are the same
+      if (dut.u_slots.ahead_pass_reg != dut.u_exposure.ahead_pass_reg) begin
+        `STAGE_CHECK (dut.u_slots.decide_after0_reg == dut.u_slots.decide_after1_reg);
+        `STAGE_CHECK (dut.u_slots.decide_code0_reg == dut.u_slots.decide_code1_reg);
+        `STAGE_CHECK (dut.u_slots.decide_flags0_reg == dut.u_slots.decide_flags1_reg);
+        `STAGE_CHECK (dut.u_exposure.decide_open0_reg == dut.u_exposure.decide_open1_reg);
+        `STAGE_CHECK (dut.u_exposure.decide_ok0_reg == dut.u_exposure.decide_ok1_reg);
+        `STAGE_CHECK (dut.u_exposure.decide_leg0_with_reg == dut.u_exposure.decide_leg0_without_reg);
+        `STAGE_CHECK (dut.u_exposure.decide_leg1_with_reg == dut.u_exposure.decide_leg1_without_reg);
+      end
+    end
+  end
+
+  wire decide_may_write = dut.u_slots.decide_touch_reg &&
+      (dut.u_slots.decide_report_reg || (dut.u_slots.slot_code == `RISK_REASON_NONE));
+
+  // Records that may reach the table are well formed
+  function automatic logic well_formed(input logic [FULL_W-1:0] rec);
+    if (rec[IN_USE]) begin
+      well_formed = (int'(rec[`RISK_REC_GROUP]) < GROUPS) &&
+          (rec[`RISK_REC_INSTR] <= `RISK_INSTR_MAX) &&
+          (!rec[`RISK_REC_CLOSING] || rec[`RISK_REC_PEND]);
+    end else begin
+      well_formed = rec == '0;
+    end
+  endfunction
+
+  always_comb begin
+    if (!rst) begin
+      if (dut.u_slots.write_en_reg) begin
+        `STAGE_CHECK (well_formed(dut.u_slots.write_record_reg));
+      end
+      if (decide_may_write) begin
+        `STAGE_CHECK (well_formed(dut.u_slots.decide_after));
+      end
+    end
+  end
+
+`ifdef RESERVATION_STEP
+  // The decided change of a slot's reservation is the change that the
+  // exposure applies to the legs of the transaction
+  wire [FULL_W-1:0] decide_before = record[dut.u_slots.decide_slot_reg];
+  wire [OPEN_W-1:0] decide_change = {
+    {(OPEN_W - QTY_W - 1) {dut.u_exposure.decide_open[QTY_W]}}, dut.u_exposure.decide_open
+  };
+
+  always_comb begin
+    if (!rst && decide_may_write) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        logic [2*OPEN_W-1:0] after_amount;
+        logic [2*OPEN_W-1:0] before_amount;
+        logic [OPEN_W-1:0] buy_change;
+        logic [OPEN_W-1:0] sell_change;
+        after_amount = reserved_on(dut.u_slots.decide_after, e);
+        before_amount = reserved_on(decide_before, e);
+        buy_change = '0;
+        sell_change = '0;
+        if (int'(dut.u_exposure.decide_index0_reg) == e) begin
+          if (dut.u_exposure.decide_leg0_buy_reg) buy_change = decide_change;
+          else sell_change = decide_change;
+        end else if (dut.u_exposure.decide_two_reg &&
+                     (int'(dut.u_exposure.decide_index1_reg) == e)) begin
+          if (dut.u_exposure.decide_leg0_buy_reg) sell_change = decide_change;
+          else buy_change = decide_change;
+        end
+        `STEP_CHECK (after_amount[2*OPEN_W-1:OPEN_W] - before_amount[2*OPEN_W-1:OPEN_W] == buy_change);
+        `STEP_CHECK (after_amount[OPEN_W-1:0] - before_amount[OPEN_W-1:0] == sell_change);
+      end
+    end
+  end
+`endif
+`endif
+
 `ifdef CHECK_LIMIT
-  // Limits as the order read them, and its slot's reservation before it
+  // Limits as the order read them in its read stage, one cycle old in fetch
   logic [`RISK_LIMIT_W-1:0] long_history[HISTORY];
   logic [`RISK_LIMIT_W-1:0] short_history[HISTORY];
-  logic [QTY_W-1:0] reserved_before_reg;
-
 
   always_ff @(posedge clk) begin
     long_history[0]  <= dut.cfg_data[`RISK_CFG_LONG];
@@ -724,7 +1082,6 @@ module adm_risk_props #(
       long_history[k]  <= long_history[k-1];
       short_history[k] <= short_history[k-1];
     end
-    reserved_before_reg <= reservation(record[decide_slot]);
   end
 
   function automatic logic signed [CMP_W-1:0] worst_case(
@@ -737,38 +1094,100 @@ module adm_risk_props #(
     end
   endfunction
 
-  legs_t order_legs;
-  int leg_base;
-  logic front_bought;
-  logic rises;
-  logic signed [CMP_W-1:0] front_worst;
-  logic signed [CMP_W-1:0] back_worst;
-  logic signed [CMP_W-1:0] front_limit;
-  logic signed [CMP_W-1:0] back_limit;
+  function automatic logic signed [CMP_W-1:0] leg_limit(
+      input logic bought, input logic [`RISK_LIMIT_W-1:0] long,
+      input logic [`RISK_LIMIT_W-1:0] short);
+    leg_limit = CMP_W'(bought ? long : short);
+  endfunction
+
+  // Constant part of a leg's compare, q - limit - 1, one more for a sold leg
+  // and one more for a replace
+  function automatic logic [CMP_W-1:0] leg_offset(
+      input logic [QTY_W-1:0] qty, input logic bought, input logic [`RISK_LIMIT_W-1:0] long,
+      input logic [`RISK_LIMIT_W-1:0] short, input logic replace);
+    leg_offset = CMP_W'(qty) - CMP_W'(bought ? long : short) - CMP_W'(1) + CMP_W'(!bought) +
+        CMP_W'(replace);
+  endfunction
+
+  // Worst case of a leg after an order's rise on its side
+  function automatic logic signed [CMP_W-1:0] worst_after(
+      input logic bought, input logic [LEG_W-1:0] leg, input logic [QTY_W:0] rise);
+    logic [POS_W-1:0] p;
+    logic [OPEN_W-1:0] buy_open;
+    logic [OPEN_W-1:0] sell_open;
+    {p, buy_open, sell_open} = leg;
+    if (bought) begin
+      buy_open = buy_open + OPEN_W'(rise);
+    end else begin
+      sell_open = sell_open + OPEN_W'(rise);
+    end
+    worst_after = worst_case(bought, p, buy_open, sell_open);
+  endfunction
+
+  wire leg1_bought = !dut.u_exposure.decide_leg0_buy_reg;
 
   always_comb begin
-    order_legs = instrument_legs(instr);
-    leg_base = int'(group) * `RISK_EXPIRATIONS;
-    front_bought = side == `RISK_SIDE_BUY;
-    rises = reservation(new_record) > reserved_before_reg;
-    front_worst = worst_case(
-      front_bought,
-      position[leg_base+order_legs.front],
-      buy[leg_base+order_legs.front],
-      sell[leg_base+order_legs.front]
-    );
-    back_worst = worst_case(
-      !front_bought,
-      position[leg_base+order_legs.back],
-      buy[leg_base+order_legs.back],
-      sell[leg_base+order_legs.back]
-    );
-    front_limit = CMP_W'(front_bought ? long_history[HISTORY-1] : short_history[HISTORY-1]);
-    back_limit = CMP_W'(front_bought ? short_history[HISTORY-1] : long_history[HISTORY-1]);
-    if (!rst && passed && (order_new || order_replace) && rises) begin
-      assert (front_worst <= front_limit);
-      if (order_legs.two) begin
-        assert (back_worst <= back_limit);
+    if (!rst) begin
+      // Limits and offsets in the stage registers
+      if (dut.u_exposure.fetch_order_reg) begin
+        assert (dut.u_exposure.fetch_long_reg == long_history[0]);
+        assert (dut.u_exposure.fetch_short_reg == short_history[0]);
+      end
+      if (dut.u_exposure.prepare_order_reg) begin
+        assert (dut.u_exposure.prepare_offset0_reg == leg_offset(
+                dut.u_exposure.prepare_qty_reg, dut.u_exposure.prepare_leg0_buy_reg,
+                long_history[1], short_history[1], dut.u_exposure.prepare_replace_reg));
+        assert (dut.u_exposure.prepare_offset1_reg == leg_offset(
+                dut.u_exposure.prepare_qty_reg, !dut.u_exposure.prepare_leg0_buy_reg,
+                long_history[1], short_history[1], dut.u_exposure.prepare_replace_reg));
+        assert (dut.u_exposure.prepare_raise0_reg == '0 && dut.u_exposure.prepare_raise1_reg == '0);
+      end
+      if (dut.u_exposure.decide_order_reg) begin
+        assert (dut.u_exposure.decide_raise0_reg == '0 && dut.u_exposure.decide_raise1_reg == '0);
+      end
+
+      // Each outcome of the transaction ahead keeps the limit when its
+      // position result allows the rise
+      if (dut.u_exposure.decide_order_reg && dut.u_exposure.decide_ok0_reg &&
+          (dut.u_exposure.decide_open0_reg != '0)) begin
+        assert (worst_after(dut.u_exposure.decide_leg0_buy_reg,
+                            dut.u_exposure.decide_leg0_without_reg,
+                            dut.u_exposure.decide_open0_reg) <=
+                leg_limit(dut.u_exposure.decide_leg0_buy_reg, long_history[2],
+                          short_history[2]));
+        if (dut.u_exposure.decide_two_reg) begin
+          assert (worst_after(leg1_bought, dut.u_exposure.decide_leg1_without_reg,
+                              dut.u_exposure.decide_open0_reg) <=
+                  leg_limit(leg1_bought, long_history[2], short_history[2]));
+        end
+      end
+      if (dut.u_exposure.decide_order_reg && dut.u_exposure.decide_ok1_reg &&
+          (dut.u_exposure.decide_open1_reg != '0)) begin
+        assert (worst_after(dut.u_exposure.decide_leg0_buy_reg,
+                            dut.u_exposure.decide_leg0_with_reg,
+                            dut.u_exposure.decide_open1_reg) <=
+                leg_limit(dut.u_exposure.decide_leg0_buy_reg, long_history[2],
+                          short_history[2]));
+        if (dut.u_exposure.decide_two_reg) begin
+          assert (worst_after(leg1_bought, dut.u_exposure.decide_leg1_with_reg,
+                              dut.u_exposure.decide_open1_reg) <=
+                  leg_limit(leg1_bought, long_history[2], short_history[2]));
+        end
+      end
+
+      // An order with a rise that its position result allows leaves each of
+      // its legs within the limit it read
+      if (dut.u_exposure.decide_order_reg && dut.position_ok &&
+          (dut.u_exposure.decide_open != '0)) begin
+        assert (worst_case(dut.u_exposure.decide_leg0_buy_reg, dut.u_exposure.next_position0,
+                           dut.u_exposure.next_buy0, dut.u_exposure.next_sell0) <=
+                leg_limit(dut.u_exposure.decide_leg0_buy_reg, long_history[2],
+                          short_history[2]));
+        if (dut.u_exposure.decide_two_reg) begin
+          assert (worst_case(leg1_bought, dut.u_exposure.next_position1,
+                             dut.u_exposure.next_buy1, dut.u_exposure.next_sell1) <=
+                  leg_limit(leg1_bought, long_history[2], short_history[2]));
+        end
       end
     end
   end
