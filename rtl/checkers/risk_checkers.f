@@ -6,3 +6,4 @@ rtl/checkers/adm_risk_check_checker.sv
 rtl/checkers/adm_risk_egress_checker.sv
 rtl/checkers/adm_risk_csr_checker.sv
 rtl/checkers/adm_risk_top_checker.sv
+rtl/checkers/adm_risk_stage_checker.sv
