@@ -12,6 +12,11 @@
 `else
 `define STEP_CHECK assert
 `endif
+`ifdef ASSUME_LEGS
+`define LEGS_CHECK assume
+`else
+`define LEGS_CHECK assert
+`endif
 `ifdef ASSUME_RESERVATIONS
 `define RESERVE_CHECK assume
 `else
@@ -33,7 +38,8 @@ module adm_risk_props #(
     input logic [`RISK_EXEC_DATA_W-1:0] s_axis_exec_tdata,
     input logic m_axis_exec_tready,
     input logic kill_in,
-    input logic [2:0] watch_pick
+    input logic [2:0] watch_pick,
+    input logic [3:0] watch_leg
 );
 
   localparam SLOT_W = $clog2(SLOTS);
@@ -502,7 +508,7 @@ module adm_risk_props #(
 
 `endif
 
-`ifdef CHECK_RESERVATIONS
+`ifdef RESERVATION_TOTALS
   // B and S of every leg against the sums of the reservations of the slot
   // records as they stand after the write register, whose transaction the
   // flops already hold
@@ -541,6 +547,40 @@ module adm_risk_props #(
     end
   end
 
+`ifdef CHECK_RESERVATIONS
+  // One leg, chosen freely in the first cycle and held, stands for every leg
+  logic [$clog2(ENTRIES)-1:0] watch_leg_reg;
+
+  always_ff @(posedge clk) begin
+    if (first) begin
+      watch_leg_reg <= watch_leg;
+    end
+  end
+
+  logic [OPEN_W-1:0] buy_watch;
+  logic [OPEN_W-1:0] sell_watch;
+
+  always_comb begin
+    buy_watch  = '0;
+    sell_watch = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (leg_sides(record[s], int'(watch_leg_reg)) == 2'b10) begin
+        buy_watch = buy_watch + OPEN_W'(reservation(record[s]));
+      end
+      if (leg_sides(record[s], int'(watch_leg_reg)) == 2'b01) begin
+        sell_watch = sell_watch + OPEN_W'(reservation(record[s]));
+      end
+    end
+  end
+
+  always_comb begin
+    assume (int'(watch_leg_reg) < ENTRIES);
+    if (!rst) begin
+      `RESERVE_CHECK (buy[watch_leg_reg] == buy_watch);
+      `RESERVE_CHECK (sell[watch_leg_reg] == sell_watch);
+    end
+  end
+`else
   always_comb begin
     if (!rst) begin
       for (int e = 0; e < ENTRIES; e++) begin
@@ -549,6 +589,31 @@ module adm_risk_props #(
       end
     end
   end
+`endif
+
+`ifdef CHECK_LIMIT
+  // So the open quantity that a decided transaction changes neither falls
+  // below zero nor passes its width
+  function automatic logic open_in_range(input logic [OPEN_W-1:0] open,
+                                         input logic [QTY_W:0] change);
+    logic signed [OPEN_W+1:0] sum;
+    sum = (OPEN_W + 2)'(signed'({1'b0, open})) + (OPEN_W + 2)'(signed'(change));
+    open_in_range = (sum >= 0) && (sum < ((OPEN_W + 2)'(1) <<< OPEN_W));
+  endfunction
+
+  always_comb begin
+    if (!rst && (dut.u_exposure.decide_order_reg || dut.u_exposure.decide_report_reg)) begin
+      assert (open_in_range(dut.u_exposure.decide_leg0_buy_reg ?
+                      dut.u_exposure.current0[OPEN_W+:OPEN_W] :
+                      dut.u_exposure.current0[OPEN_W-1:0], dut.u_exposure.decide_open));
+      if (dut.u_exposure.decide_two_reg) begin
+        assert (open_in_range(dut.u_exposure.decide_leg0_buy_reg ?
+                        dut.u_exposure.current1[OPEN_W-1:0] :
+                        dut.u_exposure.current1[OPEN_W+:OPEN_W], dut.u_exposure.decide_open));
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef PIPE_LINKS
@@ -936,11 +1001,11 @@ module adm_risk_props #(
                (dut.u_slots.decide_slot_reg == dut.u_slots.prepare_slot_reg)));
       `STAGE_CHECK (dut.u_slots.prepare_forward0_reg == (dut.u_slots.prepare_forward1_reg &&
                dut.u_slots.decide_report_reg));
-      if (dut.u_slots.decide_after0_reg[IN_USE]) begin
+      if (dut.u_slots.prepare_forward1_reg && dut.u_slots.decide_after0_reg[IN_USE]) begin
         `STAGE_CHECK (dut.u_slots.prepare_ahead_match0_reg ==
                 (fields_of(dut.u_slots.decide_after0_reg) == dut.u_slots.prepare_fields_reg));
       end
-      if (dut.u_slots.decide_after1_reg[IN_USE]) begin
+      if (dut.u_slots.prepare_forward1_reg && dut.u_slots.decide_after1_reg[IN_USE]) begin
         `STAGE_CHECK (dut.u_slots.prepare_ahead_match1_reg ==
                 (fields_of(dut.u_slots.decide_after1_reg) == dut.u_slots.prepare_fields_reg));
       end
@@ -1037,33 +1102,57 @@ module adm_risk_props #(
 
 `ifdef RESERVATION_STEP
   // The decided change of a slot's reservation is the change that the
-  // exposure applies to the legs of the transaction
+  // exposure applies to the legs of the transaction. Unless the record stays
+  // as it was, every record that reserves is on those legs.
   wire [FULL_W-1:0] decide_before = record[dut.u_slots.decide_slot_reg];
-  wire [OPEN_W-1:0] decide_change = {
-    {(OPEN_W - QTY_W - 1) {dut.u_exposure.decide_open[QTY_W]}}, dut.u_exposure.decide_open
-  };
+  wire [QTY_W-1:0] reserved_after = reservation(dut.u_slots.decide_after);
+  wire [QTY_W-1:0] reserved_before = reservation(decide_before);
+  wire decide_kept = dut.u_slots.decide_after == decide_before;
 
+  always_comb begin
+    if (!rst && decide_may_write) begin
+      `STEP_CHECK (dut.u_exposure.decide_open == (QTY_W + 1)'(reserved_after) -
+                   (QTY_W + 1)'(reserved_before));
+      if (reserved_after != '0) begin
+        `STEP_CHECK (decide_kept || legs_agree(fields_of(dut.u_slots.decide_after),
+                     dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
+                     dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
+      end
+      if (reserved_before != '0) begin
+        `STEP_CHECK (decide_kept || legs_agree(fields_of(decide_before),
+                     dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
+                     dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
+      end
+    end
+  end
+`endif
+
+`ifdef RESERVATION_LEGS
+  // The same step on every leg and side
   always_comb begin
     if (!rst && decide_may_write) begin
       for (int e = 0; e < ENTRIES; e++) begin
         logic [2*OPEN_W-1:0] after_amount;
         logic [2*OPEN_W-1:0] before_amount;
+        logic [OPEN_W-1:0] change;
         logic [OPEN_W-1:0] buy_change;
         logic [OPEN_W-1:0] sell_change;
         after_amount = reserved_on(dut.u_slots.decide_after, e);
         before_amount = reserved_on(decide_before, e);
+        change = OPEN_W'(signed'(dut.u_exposure.decide_open));
         buy_change = '0;
         sell_change = '0;
         if (int'(dut.u_exposure.decide_index0_reg) == e) begin
-          if (dut.u_exposure.decide_leg0_buy_reg) buy_change = decide_change;
-          else sell_change = decide_change;
+          if (dut.u_exposure.decide_leg0_buy_reg) buy_change = change;
+          else sell_change = change;
         end else if (dut.u_exposure.decide_two_reg &&
                      (int'(dut.u_exposure.decide_index1_reg) == e)) begin
-          if (dut.u_exposure.decide_leg0_buy_reg) sell_change = decide_change;
-          else buy_change = decide_change;
+          if (dut.u_exposure.decide_leg0_buy_reg) sell_change = change;
+          else buy_change = change;
         end
-        `STEP_CHECK (after_amount[2*OPEN_W-1:OPEN_W] - before_amount[2*OPEN_W-1:OPEN_W] == buy_change);
-        `STEP_CHECK (after_amount[OPEN_W-1:0] - before_amount[OPEN_W-1:0] == sell_change);
+        `LEGS_CHECK (after_amount[2*OPEN_W-1:OPEN_W] - before_amount[2*OPEN_W-1:OPEN_W] ==
+                     buy_change);
+        `LEGS_CHECK (after_amount[OPEN_W-1:0] - before_amount[OPEN_W-1:0] == sell_change);
       end
     end
   end
