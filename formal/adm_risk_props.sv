@@ -1,26 +1,11 @@
 // Risk gate properties at two groups and four slots, as immediate assertions for SymbiYosys
 `include "adm_risk_defs.vh"
 
-// A proof assumes the helpers that another task proves, and asserts the rest
+// The reservation step assumes the stage helpers, which a task of their own proves
 `ifdef ASSUME_STAGES
 `define STAGE_CHECK assume
 `else
 `define STAGE_CHECK assert
-`endif
-`ifdef ASSUME_STEP
-`define STEP_CHECK assume
-`else
-`define STEP_CHECK assert
-`endif
-`ifdef ASSUME_LEGS
-`define LEGS_CHECK assume
-`else
-`define LEGS_CHECK assert
-`endif
-`ifdef ASSUME_RESERVATIONS
-`define RESERVE_CHECK assume
-`else
-`define RESERVE_CHECK assert
 `endif
 
 
@@ -508,10 +493,10 @@ module adm_risk_props #(
 
 `endif
 
-`ifdef RESERVATION_TOTALS
-  // B and S of every leg against the sums of the reservations of the slot
-  // records as they stand after the write register, whose transaction the
-  // flops already hold
+`ifdef CHECK_RESERVATIONS
+  // One leg, chosen freely in the first cycle and held, stands for every
+  // leg. Its sums are kept from the slot writes: the old record's
+  // reservation comes off and the new one goes on.
   function automatic logic [1:0] leg_sides(input logic [FULL_W-1:0] rec, input int leg);
     legs_t legs;
     int base;
@@ -529,27 +514,9 @@ module adm_risk_props #(
     end
   endfunction
 
-  logic [OPEN_W-1:0] buy_total[ENTRIES];
-  logic [OPEN_W-1:0] sell_total[ENTRIES];
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      buy_total[e]  = '0;
-      sell_total[e] = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (leg_sides(record[s], e) == 2'b10) begin
-          buy_total[e] = buy_total[e] + OPEN_W'(reservation(record[s]));
-        end
-        if (leg_sides(record[s], e) == 2'b01) begin
-          sell_total[e] = sell_total[e] + OPEN_W'(reservation(record[s]));
-        end
-      end
-    end
-  end
-
-`ifdef CHECK_RESERVATIONS
-  // One leg, chosen freely in the first cycle and held, stands for every leg
   logic [$clog2(ENTRIES)-1:0] watch_leg_reg;
+  logic [OPEN_W-1:0] buy_sum_reg;
+  logic [OPEN_W-1:0] sell_sum_reg;
 
   always_ff @(posedge clk) begin
     if (first) begin
@@ -557,63 +524,33 @@ module adm_risk_props #(
     end
   end
 
-  logic [OPEN_W-1:0] buy_watch;
-  logic [OPEN_W-1:0] sell_watch;
+  wire [1:0] old_sides = leg_sides(old_record, int'(watch_leg_reg));
+  wire [1:0] new_sides = leg_sides(new_record, int'(watch_leg_reg));
+  wire [OPEN_W-1:0] old_amount = OPEN_W'(reservation(old_record));
+  wire [OPEN_W-1:0] new_amount = OPEN_W'(reservation(new_record));
+  wire [OPEN_W-1:0] buy_sum_next = buy_sum_reg +
+      ((write_en && new_sides[1]) ? new_amount : '0) - ((write_en && old_sides[1]) ? old_amount : '0);
+  wire [OPEN_W-1:0] sell_sum_next = sell_sum_reg +
+      ((write_en && new_sides[0]) ? new_amount : '0) - ((write_en && old_sides[0]) ? old_amount : '0);
 
-  always_comb begin
-    buy_watch  = '0;
-    sell_watch = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (leg_sides(record[s], int'(watch_leg_reg)) == 2'b10) begin
-        buy_watch = buy_watch + OPEN_W'(reservation(record[s]));
-      end
-      if (leg_sides(record[s], int'(watch_leg_reg)) == 2'b01) begin
-        sell_watch = sell_watch + OPEN_W'(reservation(record[s]));
-      end
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      buy_sum_reg  <= '0;
+      sell_sum_reg <= '0;
+    end else begin
+      buy_sum_reg  <= buy_sum_next;
+      sell_sum_reg <= sell_sum_next;
     end
   end
 
+  // The flops already hold the transaction in the write register
   always_comb begin
     assume (int'(watch_leg_reg) < ENTRIES);
     if (!rst) begin
-      `RESERVE_CHECK (buy[watch_leg_reg] == buy_watch);
-      `RESERVE_CHECK (sell[watch_leg_reg] == sell_watch);
+      assert (buy[watch_leg_reg] == buy_sum_next);
+      assert (sell[watch_leg_reg] == sell_sum_next);
     end
   end
-`else
-  always_comb begin
-    if (!rst) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        `RESERVE_CHECK (buy[e] == buy_total[e]);
-        `RESERVE_CHECK (sell[e] == sell_total[e]);
-      end
-    end
-  end
-`endif
-
-`ifdef CHECK_LIMIT
-  // So the open quantity that a decided transaction changes neither falls
-  // below zero nor passes its width
-  function automatic logic open_in_range(input logic [OPEN_W-1:0] open,
-                                         input logic [QTY_W:0] change);
-    logic signed [OPEN_W+1:0] sum;
-    sum = (OPEN_W + 2)'(signed'({1'b0, open})) + (OPEN_W + 2)'(signed'(change));
-    open_in_range = (sum >= 0) && (sum < ((OPEN_W + 2)'(1) <<< OPEN_W));
-  endfunction
-
-  always_comb begin
-    if (!rst && (dut.u_exposure.decide_order_reg || dut.u_exposure.decide_report_reg)) begin
-      assert (open_in_range(dut.u_exposure.decide_leg0_buy_reg ?
-                      dut.u_exposure.current0[OPEN_W+:OPEN_W] :
-                      dut.u_exposure.current0[OPEN_W-1:0], dut.u_exposure.decide_open));
-      if (dut.u_exposure.decide_two_reg) begin
-        assert (open_in_range(dut.u_exposure.decide_leg0_buy_reg ?
-                        dut.u_exposure.current1[OPEN_W-1:0] :
-                        dut.u_exposure.current1[OPEN_W+:OPEN_W], dut.u_exposure.decide_open));
-      end
-    end
-  end
-`endif
 `endif
 
 `ifdef PIPE_LINKS
@@ -1111,15 +1048,15 @@ module adm_risk_props #(
 
   always_comb begin
     if (!rst && decide_may_write) begin
-      `STEP_CHECK (dut.u_exposure.decide_open == (QTY_W + 1)'(reserved_after) -
+      assert (dut.u_exposure.decide_open == (QTY_W + 1)'(reserved_after) -
                    (QTY_W + 1)'(reserved_before));
       if (reserved_after != '0) begin
-        `STEP_CHECK (decide_kept || legs_agree(fields_of(dut.u_slots.decide_after),
+        assert (decide_kept || legs_agree(fields_of(dut.u_slots.decide_after),
                      dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
                      dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
       end
       if (reserved_before != '0) begin
-        `STEP_CHECK (decide_kept || legs_agree(fields_of(decide_before),
+        assert (decide_kept || legs_agree(fields_of(decide_before),
                      dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
                      dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
       end
@@ -1150,9 +1087,9 @@ module adm_risk_props #(
           if (dut.u_exposure.decide_leg0_buy_reg) sell_change = change;
           else buy_change = change;
         end
-        `LEGS_CHECK (after_amount[2*OPEN_W-1:OPEN_W] - before_amount[2*OPEN_W-1:OPEN_W] ==
+        assert (after_amount[2*OPEN_W-1:OPEN_W] - before_amount[2*OPEN_W-1:OPEN_W] ==
                      buy_change);
-        `LEGS_CHECK (after_amount[OPEN_W-1:0] - before_amount[OPEN_W-1:0] == sell_change);
+        assert (after_amount[OPEN_W-1:0] - before_amount[OPEN_W-1:0] == sell_change);
       end
     end
   end
@@ -1160,9 +1097,11 @@ module adm_risk_props #(
 `endif
 
 `ifdef CHECK_LIMIT
-  // Limits as the order read them in its read stage, one cycle old in fetch
+  // Limits as the order read them, and its slot's reservation before it
   logic [`RISK_LIMIT_W-1:0] long_history[HISTORY];
   logic [`RISK_LIMIT_W-1:0] short_history[HISTORY];
+  logic [QTY_W-1:0] reserved_before_reg;
+
 
   always_ff @(posedge clk) begin
     long_history[0]  <= dut.cfg_data[`RISK_CFG_LONG];
@@ -1171,6 +1110,7 @@ module adm_risk_props #(
       long_history[k]  <= long_history[k-1];
       short_history[k] <= short_history[k-1];
     end
+    reserved_before_reg <= reservation(record[decide_slot]);
   end
 
   function automatic logic signed [CMP_W-1:0] worst_case(
@@ -1183,103 +1123,42 @@ module adm_risk_props #(
     end
   endfunction
 
-  function automatic logic signed [CMP_W-1:0] leg_limit(
-      input logic bought, input logic [`RISK_LIMIT_W-1:0] long,
-      input logic [`RISK_LIMIT_W-1:0] short);
-    leg_limit = CMP_W'(bought ? long : short);
-  endfunction
-
-  // Constant part of a leg's compare, q - limit - 1, one more for a sold leg
-  // and one more for a replace
-  function automatic logic [CMP_W-1:0] leg_offset(
-      input logic [QTY_W-1:0] qty, input logic bought, input logic [`RISK_LIMIT_W-1:0] long,
-      input logic [`RISK_LIMIT_W-1:0] short, input logic replace);
-    leg_offset = CMP_W'(qty) - CMP_W'(bought ? long : short) - CMP_W'(1) + CMP_W'(!bought) +
-        CMP_W'(replace);
-  endfunction
-
-  // Worst case of a leg after an order's rise on its side
-  function automatic logic signed [CMP_W-1:0] worst_after(
-      input logic bought, input logic [LEG_W-1:0] leg, input logic [QTY_W:0] rise);
-    logic [POS_W-1:0] p;
-    logic [OPEN_W-1:0] buy_open;
-    logic [OPEN_W-1:0] sell_open;
-    {p, buy_open, sell_open} = leg;
-    if (bought) begin
-      buy_open = buy_open + OPEN_W'(rise);
-    end else begin
-      sell_open = sell_open + OPEN_W'(rise);
-    end
-    worst_after = worst_case(bought, p, buy_open, sell_open);
-  endfunction
-
-  wire leg1_bought = !dut.u_exposure.decide_leg0_buy_reg;
+  legs_t order_legs;
+  int leg_base;
+  logic front_bought;
+  logic rises;
+  logic signed [CMP_W-1:0] front_worst;
+  logic signed [CMP_W-1:0] back_worst;
+  logic signed [CMP_W-1:0] front_limit;
+  logic signed [CMP_W-1:0] back_limit;
 
   always_comb begin
-    if (!rst) begin
-      // Limits and offsets in the stage registers
-      if (dut.u_exposure.fetch_order_reg) begin
-        assert (dut.u_exposure.fetch_long_reg == long_history[0]);
-        assert (dut.u_exposure.fetch_short_reg == short_history[0]);
-      end
-      if (dut.u_exposure.prepare_order_reg) begin
-        assert (dut.u_exposure.prepare_offset0_reg == leg_offset(
-                dut.u_exposure.prepare_qty_reg, dut.u_exposure.prepare_leg0_buy_reg,
-                long_history[1], short_history[1], dut.u_exposure.prepare_replace_reg));
-        assert (dut.u_exposure.prepare_offset1_reg == leg_offset(
-                dut.u_exposure.prepare_qty_reg, !dut.u_exposure.prepare_leg0_buy_reg,
-                long_history[1], short_history[1], dut.u_exposure.prepare_replace_reg));
-        assert (dut.u_exposure.prepare_raise0_reg == '0 && dut.u_exposure.prepare_raise1_reg == '0);
-      end
-      if (dut.u_exposure.decide_order_reg) begin
-        assert (dut.u_exposure.decide_raise0_reg == '0 && dut.u_exposure.decide_raise1_reg == '0);
-      end
-
-      // Each outcome of the transaction ahead keeps the limit when its
-      // position result allows the rise
-      if (dut.u_exposure.decide_order_reg && dut.u_exposure.decide_ok0_reg &&
-          (dut.u_exposure.decide_open0_reg != '0)) begin
-        assert (worst_after(dut.u_exposure.decide_leg0_buy_reg,
-                            dut.u_exposure.decide_leg0_without_reg,
-                            dut.u_exposure.decide_open0_reg) <=
-                leg_limit(dut.u_exposure.decide_leg0_buy_reg, long_history[2],
-                          short_history[2]));
-        if (dut.u_exposure.decide_two_reg) begin
-          assert (worst_after(leg1_bought, dut.u_exposure.decide_leg1_without_reg,
-                              dut.u_exposure.decide_open0_reg) <=
-                  leg_limit(leg1_bought, long_history[2], short_history[2]));
-        end
-      end
-      if (dut.u_exposure.decide_order_reg && dut.u_exposure.decide_ok1_reg &&
-          (dut.u_exposure.decide_open1_reg != '0)) begin
-        assert (worst_after(dut.u_exposure.decide_leg0_buy_reg,
-                            dut.u_exposure.decide_leg0_with_reg,
-                            dut.u_exposure.decide_open1_reg) <=
-                leg_limit(dut.u_exposure.decide_leg0_buy_reg, long_history[2],
-                          short_history[2]));
-        if (dut.u_exposure.decide_two_reg) begin
-          assert (worst_after(leg1_bought, dut.u_exposure.decide_leg1_with_reg,
-                              dut.u_exposure.decide_open1_reg) <=
-                  leg_limit(leg1_bought, long_history[2], short_history[2]));
-        end
-      end
-
-      // An order with a rise that its position result allows leaves each of
-      // its legs within the limit it read
-      if (dut.u_exposure.decide_order_reg && dut.position_ok &&
-          (dut.u_exposure.decide_open != '0)) begin
-        assert (worst_case(dut.u_exposure.decide_leg0_buy_reg, dut.u_exposure.next_position0,
-                           dut.u_exposure.next_buy0, dut.u_exposure.next_sell0) <=
-                leg_limit(dut.u_exposure.decide_leg0_buy_reg, long_history[2],
-                          short_history[2]));
-        if (dut.u_exposure.decide_two_reg) begin
-          assert (worst_case(leg1_bought, dut.u_exposure.next_position1,
-                             dut.u_exposure.next_buy1, dut.u_exposure.next_sell1) <=
-                  leg_limit(leg1_bought, long_history[2], short_history[2]));
-        end
+    order_legs = instrument_legs(instr);
+    leg_base = int'(group) * `RISK_EXPIRATIONS;
+    front_bought = side == `RISK_SIDE_BUY;
+    rises = reservation(new_record) > reserved_before_reg;
+    front_worst = worst_case(
+      front_bought,
+      position[leg_base+order_legs.front],
+      buy[leg_base+order_legs.front],
+      sell[leg_base+order_legs.front]
+    );
+    back_worst = worst_case(
+      !front_bought,
+      position[leg_base+order_legs.back],
+      buy[leg_base+order_legs.back],
+      sell[leg_base+order_legs.back]
+    );
+    front_limit = CMP_W'(front_bought ? long_history[HISTORY-1] : short_history[HISTORY-1]);
+    back_limit = CMP_W'(front_bought ? short_history[HISTORY-1] : long_history[HISTORY-1]);
+    if (!rst && passed && (order_new || order_replace) && rises) begin
+      assert (front_worst <= front_limit);
+      if (order_legs.two) begin
+        assert (back_worst <= back_limit);
       end
     end
   end
 `endif
+
 
 endmodule

@@ -94,6 +94,8 @@ RISK_FORMAL_PROOFS := \
 	risk.limit \
 	risk.reservations \
 	risk.leg_forwarding \
+	risk.reservation_step \
+	risk.stages \
 	risk.slot_forwarding \
 	risk.fifo_order \
 	risk.ownership \
