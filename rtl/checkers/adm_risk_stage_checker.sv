@@ -499,6 +499,59 @@ module adm_risk_stage_checker #(
       legs_agree(fields_of(decide_before), e_decide_two, e_decide_index0, e_decide_index1,
       e_decide_leg0_buy));
 
+  // The same step on every leg and side
+  legs_t before_legs;
+  legs_t after_legs;
+  logic [OPEN_W-1:0] change;
+  logic every_leg_ok;
+
+  assign change = OPEN_W'(signed'(e_decide_open));
+
+  function automatic logic [2*OPEN_W-1:0] reserved_on(input logic [FULL_W-1:0] record,
+                                                      input legs_t legs, input int leg);
+    int base;
+    logic [OPEN_W-1:0] amount;
+    base = int'(record[`RISK_REC_GROUP]) * `RISK_EXPIRATIONS;
+    amount = OPEN_W'(reservation(record));
+    reserved_on = '0;
+    if (record[IN_USE] && (int'(record[`RISK_REC_GROUP]) < GROUPS)) begin
+      if (base + int'(legs.front) == leg) begin
+        reserved_on = (record[`RISK_REC_SIDE] == `RISK_SIDE_BUY) ? {amount, OPEN_W'(0)} :
+            {OPEN_W'(0), amount};
+      end else if (legs.two && (base + int'(legs.back) == leg)) begin
+        reserved_on = (record[`RISK_REC_SIDE] == `RISK_SIDE_BUY) ? {OPEN_W'(0), amount} :
+            {amount, OPEN_W'(0)};
+      end
+    end
+  endfunction
+
+  always_comb begin
+    logic [2*OPEN_W-1:0] after_amount;
+    logic [2*OPEN_W-1:0] before_amount;
+    logic [2*OPEN_W-1:0] applied;
+    before_legs = instrument_legs(decide_before[`RISK_REC_INSTR]);
+    after_legs = instrument_legs(s_decide_after[`RISK_REC_INSTR]);
+    every_leg_ok = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      after_amount = reserved_on(s_decide_after, after_legs, e);
+      before_amount = reserved_on(decide_before, before_legs, e);
+      applied = '0;
+      if (int'(e_decide_index0) == e) begin
+        applied = e_decide_leg0_buy ? {change, OPEN_W'(0)} : {OPEN_W'(0), change};
+      end else if (e_decide_two && (int'(e_decide_index1) == e)) begin
+        applied = e_decide_leg0_buy ? {OPEN_W'(0), change} : {change, OPEN_W'(0)};
+      end
+      if ((after_amount[2*OPEN_W-1:OPEN_W] - before_amount[2*OPEN_W-1:OPEN_W] !=
+           applied[2*OPEN_W-1:OPEN_W]) ||
+          (after_amount[OPEN_W-1:0] - before_amount[OPEN_W-1:0] != applied[OPEN_W-1:0])) begin
+        every_leg_ok = 1'b0;
+      end
+    end
+  end
+
+  a_step_every_leg :
+  assert property (decide_may_write |-> every_leg_ok);
+
   // Limits in the exposure stages, read from the configuration in the
   // read stage
   logic [LIMIT_W-1:0] long_limit[3];
