@@ -1049,16 +1049,16 @@ module adm_risk_props #(
   always_comb begin
     if (!rst && decide_may_write) begin
       assert (dut.u_exposure.decide_open == (QTY_W + 1)'(reserved_after) -
-                   (QTY_W + 1)'(reserved_before));
+              (QTY_W + 1)'(reserved_before));
       if (reserved_after != '0) begin
         assert (decide_kept || legs_agree(fields_of(dut.u_slots.decide_after),
-                     dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
-                     dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
+                dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
+                dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
       end
       if (reserved_before != '0) begin
         assert (decide_kept || legs_agree(fields_of(decide_before),
-                     dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
-                     dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
+                dut.u_exposure.decide_two_reg, dut.u_exposure.decide_index0_reg,
+                dut.u_exposure.decide_index1_reg, dut.u_exposure.decide_leg0_buy_reg));
       end
     end
   end
@@ -1088,7 +1088,7 @@ module adm_risk_props #(
           else buy_change = change;
         end
         assert (after_amount[2*OPEN_W-1:OPEN_W] - before_amount[2*OPEN_W-1:OPEN_W] ==
-                     buy_change);
+                buy_change);
         assert (after_amount[OPEN_W-1:0] - before_amount[OPEN_W-1:0] == sell_change);
       end
     end
