@@ -94,8 +94,10 @@ RISK_FORMAL_PROOFS := \
 	risk.limit \
 	risk.reservations \
 	risk.leg_forwarding \
+	risk.reservations_one_group \
 	risk.reservation_step \
 	risk.stages \
+	risk.stages_one_group \
 	risk.slot_forwarding \
 	risk.fifo_order \
 	risk.ownership \
