@@ -112,8 +112,10 @@ RISK_FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(RISK_FORM
 FORMAL_BOUNDED += risk.reservations risk.limit
 
 # Two of the gate's proofs take about five minutes each, so they run four
-# at a time
+# at a time, or in the job slots of the make call that runs them, as for the
+# engine's proofs
 RISK_FORMAL_JOBS ?= 4
+RISK_FORMAL_PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(RISK_FORMAL_JOBS))
 
 $(RISK_FORMAL_RESULTS): $(shell grep -v "^+" rtl/adm_risk.f 2>/dev/null) rtl/adm_risk_defs.vh
 
@@ -122,7 +124,7 @@ $(RISK_FORMAL_RESULTS): $(shell grep -v "^+" rtl/adm_risk.f 2>/dev/null) rtl/adm
 formal-risk:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(RISK_FORMAL_RESULTS)
-	-@$(MAKE) --no-print-directory -k -j $(RISK_FORMAL_JOBS) formal-risk-proofs
+	-@$(MAKE) --no-print-directory -k $(RISK_FORMAL_PARALLEL) formal-risk-proofs
 	@for proof in $(RISK_FORMAL_PROOFS); do \
 	  cat $(FORMAL_DIR)/$$proof.result 2>/dev/null || echo "$$proof: ERROR (no result)"; \
 	done
