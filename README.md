@@ -6,7 +6,7 @@ specification, tests and register header:
 | Block | Top | File list | Release |
 |---|---|---|---|
 | Implied price engine | `adm_top` | `rtl/adm.f` | 1.0 |
-| Pre-trade risk gate | `adm_risk_top` | `rtl/adm_risk.f` | first version, not yet laid out |
+| Pre-trade risk gate | `adm_risk_top` | `rtl/adm_risk.f` | 1.0 |
 
 ## Implied price engine
 
@@ -102,10 +102,11 @@ any repair (ideal clocks, wires by fan-out).
 
 ### Layout
 
-The block is laid out unit by unit. The whole engine is about 170,000 cells,
-far past the 40,000 cells at which a whole-block layout stops being
-practical, and the units talk to each other register to register, so each
-unit can be timed on its own. `make pnr` takes every unit through synthesis
+The release layout of the block runs unit by unit. The units talk to each
+other register to register, so each unit can be timed on its own, with port
+budgets standing for its neighbours. The whole engine is also laid out once
+at full size (below), which times the paths between the units after wires
+and clock tree. `make pnr` takes every unit through synthesis
 and the router from one config (`syn/config.mk`) and one SDC
 (`syn/adm.sdc`), with `adm_net_outright_lane` standing for the outright
 network, which is two copies of it. `make equiv` then proves each routed
@@ -144,8 +145,45 @@ The synthesized netlist of `make synth` leaves reset with every control
 output known when started from unknown values, and passes
 all nine cases of `test_pricing` in 1,059 s of simulation (`make gate-sim`).
 
+### Whole-engine layout
+
+`make pnr-top` lays out `adm_top` whole at full size (16 groups, 28
+register-file macros) with the flow, config and SDC of the units, and
+`make equiv-top` proves the routed netlist equal to its RTL. The seven store
+macros stand in one column at the left of the core and the 21 conflate
+macros in three columns at the right, each with its pins on the routing
+tracks. The engine's ports face the feed handler and the strategy logic,
+whose registers hang on the chip's clock tree and not on ours, so for the
+top the SDC counts the port delays from the clock port. The units keep the
+neighbour register.
+
+| Figure (`make pnr-top`) | Slow corner (WC) | Fast corner (BC) |
+|---|---|---|
+| Worst setup / hold slack (ps) | 39.1 / 60.7 | 302.3 / 14.3 |
+| Worst setup slack between two units (ps) | 191.1 (`u_net_outright` to `u_qual`) | 935.6 (`u_net_outright` to `u_qual`) |
+| Worst hold slack between two units (ps) | 60.7 (`u_net_outright` to `u_qual`) | 15.5 (`u_net_spread` to `u_qual`) |
+| Clock insertion delay (ps) | 287.2 to 360.8 | 171.9 to 218.7 |
+
+Synthesis for this layout gives 171,167 cells. After layout there are
+247,478 standard cells (fill excluded), of which 16,942 are taps and 43,948
+hold buffers, on a core of 332.3 by 332.1 um (110,362 um², 30%
+utilization). Every net is routed with no router DRC violation, and every
+port carries a minimum and a maximum delay. `make equiv-top` proved the
+routed netlist equal to the RTL in 101 s.
+
 ### Known issues
 
+- The whole-engine layout counts the port delays from the clock port, so
+  hold repair pads every input against the clock insertion delay (172 to
+  219 ps at the fast corner). That padding makes the worst slow-corner
+  setup path an input path (`s_axis_tdata[4]` into
+  `u_ingress.event_state_reg[0]`, 39.1 ps, behind about 40 buffers) and
+  adds most of the 43,948 hold buffers, 18% of the cells.
+- In the whole-engine layout the register clock pins spread over 46.8 ps at
+  the fast corner, more than the 25 ps of hold uncertainty that the unit
+  layouts allow for the neighbour register. The paths between units still
+  meet hold there (15.5 ps at the worst), but the unit figures hold only for
+  a top whose trees are balanced as well as this one.
 - The service bound for any weights is not proved unbounded, after two
   attempts. At four groups the launcher is proved to follow the walk on
   every calendar the builder can place, and the builder is checked for
@@ -246,7 +284,7 @@ requirements' figures and the issue's, as the specification states them.
 | Slots, groups | 1,024 and 16 | 1,024 and 16 (every module but `test_checks`, which runs at 12 and 256) | `make test-risk` |
 | Line and branch coverage of the gate's RTL | 90% each | 100% of 1,247 lines and 347 branches after 1 exclusion (99.1% of branches before) | `make coverage-risk` |
 | Cover points of the gate's test plan | all bins | all 52 bins of 8 cover points hit | `make coverage-risk` |
-| Formal proofs at two groups and four slots | | 8 proofs pass: 6 unbounded (credits, delivery five edges after acceptance in order, FIFO order, slot ownership, slot and leg forwarding), reservations and limits bounded to depth 8 | `make formal-risk` |
+| Formal proofs at two groups and four slots | | 12 proofs pass: 10 unbounded (credits, delivery five edges after acceptance in order, FIFO order, slot ownership, slot and leg forwarding, the stage and forwarding invariants at two groups and at one, the reservation step on every leg, and the reservation sums at one group), the reservation sums at two groups and the limit property bounded to depth 8 | `make formal-risk` |
 | Mutants | 30 killed or proved, at most 2 waived | 42 rows: 29 killed, 13 proved equivalent, 0 waived | `make mutants-risk` |
 
 Synthesis of the whole gate at the ASAP7 slow corner with the register-file
@@ -269,9 +307,34 @@ table lookup into the collar's valid bits 338.2 ps.
 | `adm_risk_check` | 6,251 | 460.6 |
 | `adm_risk_intake` | 858 | 248.3 |
 
-The gate is far over the 40,000 cells at which a block can be laid out at
-once, mostly because the exposure of 96 legs sits in flops with a two-leg
-read and write port. It has not been laid out.
+### Layout
+
+The gate is laid out whole at full size (16 groups, 1,024 slots, its 16
+macros) by `make pnr-risk`: synthesis with the timing-first goal, then the
+router under the stock flow from `syn/config.mk` and `syn/adm_risk.sdc` at
+the slow and fast corners. The macros stand in three columns with every pin
+on a routing track. The gate's ports face the strategy, order entry, the
+feed and the register bus, so its port delays count from its clock port, and
+hold repair pads the inputs against the clock insertion delay. The repair
+therefore keeps 50 ps of setup margin, so that detailed routing cannot take
+back the slack of the short input paths. The first layout without that
+margin missed the slow corner by 4.9 ps on such a path. `make equiv-risk`
+proves the routed netlist equal to the RTL, macros compared at their pins.
+
+| Figure | Slow corner (WC) | Fast corner (BC) |
+|---|---|---|
+| Worst setup / hold slack (ps) | 100.6 / 56.6 | 320.5 / 11.8 |
+| Decide loop, decide stage into the exposure state, setup / hold (ps) | 437.0 / 261.0 | 1,035.3 / 112.9 |
+| Exposure read into prepare, setup / hold (ps) | 210.4 / 121.4 | 686.3 / 45.6 |
+| Clock insertion delay (ps) | 230.5 to 289.8 | 134.4 to 179.3 |
+
+Synthesis for the layout gives 116,136 cells. After layout there are
+146,951 standard cells (fill excluded), of which 9,020 are taps and 9,219
+hold buffers, and the 16 macros, on a core of 232.47 by 232.20 um
+(53,979.5 um², 40% utilization). Every net is routed with no router DRC
+violation, and every port carries a minimum and a maximum delay. The
+figures are from `make pnr-risk`, and `make equiv-risk` proved the routed
+netlist equal to the RTL in 109 s.
 
 The netlist of `make synth-risk` also runs in the simulator from unknown
 values, with the register-file model behind its macros. The times are wall
@@ -286,21 +349,36 @@ clock on a machine shared with other jobs, and the whole of
 
 ### Known issues
 
-- The gate has not been laid out, and `make pnr` and `make equiv` do not
-  cover it. At 115,779 cells it must be laid out unit
-  by unit, and `syn/adm_risk.sdc` then needs the engine's neighbour-register
-  port delays instead of its block-level ones.
+- The fast-corner hold slack of the gate's layout is 11.8 ps, the thinnest
+  of the layouts. Most of its 9,219 hold buffers pad the inputs against the
+  clock insertion delay, because the port delays count from the clock port.
+- The worst slow-corner setup path of the gate's layout runs from
+  `s_axis_exec_tvalid` to `s_axis_order_tready` with no register, through
+  the choice between the two input streams. The specification states it,
+  and it meets the 550 ps budgets at both ends, but the integrator must time
+  it.
+- The layout report counts hold buffers by the name that the repair gives
+  them, so a change of that name would give a count of 0.
 - With the default synthesis goal the slack before repair of the exposure,
   register and slot units came out between -49 ps and -11 ps, and two RTL
   attempts at prepare (one-hot picks in the slot unit, folded negations in
   the exposure sums) did not make it reliably positive, so the gate is
   synthesized with the timing-first goal, at about 4% more area.
-- The two formal properties that need the whole slot table, the open
-  quantities equal to the sum of the reservations and a passed order never
-  leaving a raised leg past its limit, are searched only 8 cycles deep from
-  reset at two groups and four slots (every back-to-back pair from an empty
-  gate). Their k-induction did not close in 13 minutes. Both are also bound
+- After two attempts, the open quantities equal to the sum of the
+  reservations and a passed order never leaving a raised leg past its limit
+  are searched only 8 cycles deep from reset at two groups and four slots.
+  The second attempt proved about 70 invariants of the stage and forwarding
+  registers and the reservation step of every decided transaction
+  unbounded, and the sums unbounded at one group, but at two groups neither
+  property closed in runs of 2 to 14 minutes with bitwuzla, yices or z3
+  (`formal/README.rst` lists them). The proofs keep
+  the sums as running totals that the harness updates at each slot write,
+  and that these equal the sum over the slot table holds by construction, not
+  by proof. Both properties and every helper invariant are also bound
   assertions that run in every gate test.
+- The gate-level run of `make gate-sim-risk` takes `test_limits`, which does
+  not reach the throttle, the instrument mask, the group kill, `kill_in`,
+  position adjustments, saturation or malformed reports on the netlist.
 - `make ci` takes 2,242 s for both blocks, past the half hour it aims at.
   The engine's formal proofs (about 13 minutes) and mutants are the
   largest parts besides the gate's own.
