@@ -273,7 +273,7 @@ of `doc/design_review.rst`.
 ### Measured results
 
 Every figure names the make target that measured it. The targets are the
-requirements' figures and the issue's, as the specification states them.
+requirements' figures, as the specification states them.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
