@@ -2,7 +2,10 @@
 
 FORMAL_DIR = $(abspath $(BUILD)/formal)
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 900
+
+# A wall-clock guard only. Under make ci the proofs share every core with the
+# simulations, and sched.snapshot_bound_equal ran past 900 s there once.
+FORMAL_TIMEOUT ?= 1800
 
 # Longest first by their measured times, so that the last proofs end close
 # together. Past four jobs the longest proof alone sets the time.
