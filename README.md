@@ -128,7 +128,10 @@ runs for each unit). Cells are standard cells, fill excluded. "Before" is
 the previous release candidate, with the input minimum at 40 ps from the
 clock port and 50 ps of uncertainty on hold. Every unit has every net
 routed, no router DRC violation, and its routed netlist proved equal to its
-RTL.
+RTL. The layout config and scripts have since gained the settings of the
+whole-engine and whole-gate layouts, which leave every unit's settings as they were. After
+that change `make pnr-adm_store` and `make pnr-adm_qual` gave the figures of
+the table again exactly, and the other six units were not run again.
 
 | Unit | Cells before | Cells after synthesis | Cells after layout | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|---|---|
@@ -349,16 +352,17 @@ clock on a machine shared with other jobs, and the whole of
 
 ### Known issues
 
-- The fast-corner hold slack of the gate's layout is 11.8 ps, the thinnest
-  of the layouts. Most of its 9,219 hold buffers pad the inputs against the
-  clock insertion delay, because the port delays count from the clock port.
+- The fast-corner hold slack of the gate's layout is 11.8 ps. Most of its
+  9,219 hold buffers pad the inputs against the clock insertion delay,
+  because the port delays count from the clock port.
 - The worst slow-corner setup path of the gate's layout runs from
   `s_axis_exec_tvalid` to `s_axis_order_tready` with no register, through
   the choice between the two input streams. The specification states it,
   and it meets the 550 ps budgets at both ends, but the integrator must time
   it.
-- The layout report counts hold buffers by the name that the repair gives
-  them, so a change of that name would give a count of 0.
+- The layout reports of the gate and of the whole engine count hold
+  buffers by the name that the repair gives them, so a change of that name
+  would give a count of 0.
 - With the default synthesis goal the slack before repair of the exposure,
   register and slot units came out between -49 ps and -11 ps, and two RTL
   attempts at prepare (one-hot picks in the slot unit, folded negations in
@@ -379,6 +383,18 @@ clock on a machine shared with other jobs, and the whole of
 - The gate-level run of `make gate-sim-risk` takes `test_limits`, which does
   not reach the throttle, the instrument mask, the group kill, `kill_in`,
   position adjustments, saturation or malformed reports on the netlist.
+  Before the first edge only `bresp` and `rresp` show unknown values at the
+  ports, because `rst` holds every other output low, so the check of the
+  start from X rests on those two and on the control outputs after reset.
+- The port-level race of an error kill with a write of `KILL_ON_ERROR`
+  (`test_kill`) uses an unexpected report. Overfills, saturated fills and
+  saturating adjustments take the same kill path but are not raced against
+  the write at the ports.
+- In the simulator, a function called from an assertion that reads module
+  signals directly, not through its arguments, saw the values after the
+  clock edge and gave false failures. The gate's stage checker passes every
+  value as an argument. The older checkers of both blocks have not been
+  searched for the pattern.
 - `make ci` takes 2,242 s for both blocks, past the half hour it aims at.
   The engine's formal proofs (about 13 minutes) and mutants are the
   largest parts besides the gate's own.
@@ -407,7 +423,18 @@ which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` for
 the engine and `lint-risk`, `elab-risk`, `test-risk`, `coverage-risk`,
 `formal-risk` and `mutants-risk` for the gate. `.ci/run` installs the
 Python packages (cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest) and
-then runs it. It took 2,242 s (`make ci` alone, 37 minutes) on a clean clone here, past the half hour it aims at for both blocks together. Tests, coverage and mutants already run on every core (`JOBS` is the core count), the gate's proofs four at a time and the engine's two at a time. `make synth`, `make synth-risk`,
-`make pnr`, `make equiv`, `make gate-sim` and `make gate-sim-risk` run outside CI, and so do the
-equivalence proofs of the proved mutants (`dv/mutants/eqy/prove.py`).
+then runs it. All twelve steps run in one make call whose `JOBS` slots (the
+core count) are shared through make's jobserver, so the proofs overlap the
+simulations. Each block's mutants follow its tests and take their outcomes
+of whole modules for the unmutated runs of the same jobs on the same inputs,
+and every step prints its wall and CPU time. CI_TIME_SENTENCE
+
+`make synth`, `make synth-risk`, `make pnr`, `make equiv`, `make pnr-top`,
+`make equiv-top`, `make gate-sim` and `make gate-sim-risk` run outside CI,
+and so do the equivalence proofs of the proved mutants
+(`dv/mutants/eqy/prove.py`). `make pnr` lays out every engine unit and then
+the whole gate, and fails unless each one passes its layout and its
+equivalence check. That aggregate call has not been run as such. Its steps
+have (`make pnr-<unit>` and `make equiv-<unit>`, `make pnr-risk` and
+`make equiv-risk`).
 `tools/README.rst` says which tool runs each step.
