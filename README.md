@@ -288,7 +288,7 @@ requirements' figures, as the specification states them.
 | Line and branch coverage of the gate's RTL | 90% each | 100% of 1,247 lines and 347 branches after 1 exclusion (99.1% of branches before) | `make coverage-risk` |
 | Cover points of the gate's test plan | all bins | all 52 bins of 8 cover points hit | `make coverage-risk` |
 | Formal proofs at two groups and four slots | | 12 proofs pass: 10 unbounded (credits, delivery five edges after acceptance in order, FIFO order, slot ownership, slot and leg forwarding, the stage and forwarding invariants at two groups and at one, the reservation step on every leg, and the reservation sums at one group), the reservation sums at two groups and the limit property bounded to depth 8 | `make formal-risk` |
-| Mutants | 30 killed or proved, at most 2 waived | 42 rows: 29 killed, 13 proved equivalent, 0 waived | `make mutants-risk` |
+| Mutants | 30 killed or proved, at most 2 waived | 42 rows: 31 killed, 11 proved equivalent, 0 waived | `make mutants-risk` |
 
 Synthesis of the whole gate at the ASAP7 slow corner with the register-file
 macros (`make synth-risk`, timing-first goal) gives 115,779 cells, 23,347
