@@ -395,9 +395,6 @@ clock on a machine shared with other jobs, and the whole of
   clock edge and gave false failures. The gate's stage checker passes every
   value as an argument. The older checkers of both blocks have not been
   searched for the pattern.
-- `make ci` takes 2,242 s for both blocks, past the half hour it aims at.
-  The engine's formal proofs (about 13 minutes) and mutants are the
-  largest parts besides the gate's own.
 - A slot that held an order before a reset must not be reused until that
   order's end has come back, which the gate cannot check. The specification
   states the rule for the strategy.
@@ -427,7 +424,10 @@ then runs it. All twelve steps run in one make call whose `JOBS` slots (the
 core count) are shared through make's jobserver, so the proofs overlap the
 simulations. Each block's mutants follow its tests and take their outcomes
 of whole modules for the unmutated runs of the same jobs on the same inputs,
-and every step prints its wall and CPU time. CI_TIME_SENTENCE
+and every step prints its wall and CPU time. On a clean clone here with
+8 cores, `make ci` took 643 s of wall clock and about 80 minutes of CPU,
+within the half hour it aims at. On two cores it would need at least 40
+minutes, half that CPU time.
 
 `make synth`, `make synth-risk`, `make pnr`, `make equiv`, `make pnr-top`,
 `make equiv-top`, `make gate-sim` and `make gate-sim-risk` run outside CI,
