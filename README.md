@@ -129,9 +129,10 @@ the previous release candidate, with the input minimum at 40 ps from the
 clock port and 50 ps of uncertainty on hold. Every unit has every net
 routed, no router DRC violation, and its routed netlist proved equal to its
 RTL. The layout config and scripts have since gained the settings of the
-whole-engine and whole-gate layouts, which leave every unit's settings as they were. After
-that change `make pnr-adm_store` and `make pnr-adm_qual` gave the figures of
-the table again exactly, and the other six units were not run again.
+whole-engine and whole-gate layouts, which leave every unit's settings as
+they were. On the final config `make pnr-adm_qual` gave the figures of the
+table again exactly, and so did `make pnr-adm_store` once the whole-engine
+settings were in. The other six units were not run again.
 
 | Unit | Cells before | Cells after synthesis | Cells after layout | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|---|---|
