@@ -184,7 +184,7 @@ module adm_risk_stage_checker #(
 
   default disable iff (rst || rst_sampled);
 
-  `include "checkers/adm_risk_legs.svh"
+  `include "checkers/adm_risk_records.svh"
 
   function automatic logic [FIELDS_W-1:0] fields_of(input logic [FULL_W-1:0] record);
     fields_of = {record[`RISK_REC_GROUP], record[`RISK_REC_INSTR], record[`RISK_REC_SIDE]};
@@ -216,17 +216,6 @@ module adm_risk_stage_checker #(
           (!record[`RISK_REC_CLOSING] || record[`RISK_REC_PEND]);
     end else begin
       well_formed = record == '0;
-    end
-  endfunction
-
-  function automatic logic [QTY_W-1:0] reservation(input logic [FULL_W-1:0] record);
-    if (!record[IN_USE] || record[`RISK_REC_CLOSING]) begin
-      reservation = '0;
-    end else if (record[`RISK_REC_PEND] &&
-                 (record[`RISK_REC_PENDING_QTY] > record[`RISK_REC_LEAVES])) begin
-      reservation = record[`RISK_REC_PENDING_QTY];
-    end else begin
-      reservation = record[`RISK_REC_LEAVES];
     end
   endfunction
 

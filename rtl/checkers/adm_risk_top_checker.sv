@@ -157,18 +157,7 @@ module adm_risk_top_checker #(
   logic rst_sampled;
   always_ff @(posedge clk) rst_sampled <= rst;
 
-  `include "checkers/adm_risk_legs.svh"
-
-  function automatic logic [QTY_W-1:0] reservation(input logic [FULL_W-1:0] record);
-    if (!record[IN_USE] || record[`RISK_REC_CLOSING]) begin
-      reservation = '0;
-    end else if (record[`RISK_REC_PEND] &&
-                 (record[`RISK_REC_PENDING_QTY] > record[`RISK_REC_LEAVES])) begin
-      reservation = record[`RISK_REC_PENDING_QTY];
-    end else begin
-      reservation = record[`RISK_REC_LEAVES];
-    end
-  endfunction
+  `include "checkers/adm_risk_records.svh"
 
   function automatic logic [`RISK_SLOT_W-1:0] record_state(input logic [FULL_W-1:0] record);
     if (!record[IN_USE]) begin

@@ -22,3 +22,16 @@ function automatic legs_t instrument_legs(input logic [`RISK_INSTR_W-1:0] instr)
     end
   end
 endfunction
+
+// Quantity a slot record reserves on each of its legs, with the in-use bit
+// above the record (FULL_W, IN_USE and QTY_W come from the including checker)
+function automatic logic [QTY_W-1:0] reservation(input logic [FULL_W-1:0] record);
+  if (!record[IN_USE] || record[`RISK_REC_CLOSING]) begin
+    reservation = '0;
+  end else if (record[`RISK_REC_PEND] &&
+               (record[`RISK_REC_PENDING_QTY] > record[`RISK_REC_LEAVES])) begin
+    reservation = record[`RISK_REC_PENDING_QTY];
+  end else begin
+    reservation = record[`RISK_REC_LEAVES];
+  end
+endfunction
