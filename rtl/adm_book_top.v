@@ -286,7 +286,9 @@ module adm_book_top #(
   );
 
   adm_book_csr #(
-      .GROUPS(GROUPS)
+      .GROUPS(GROUPS),
+      .BUCKET_BITS(BUCKET_BITS),
+      .LEAF_BITS(LEAF_BITS)
   ) u_csr (
       .clk(clk),
       .rst(rst),
