@@ -345,7 +345,10 @@ by the state machine as if the group were in its previous state:
 
 * An in-sequence message is dropped later in the pipeline and counted in
   ``STALE``, as it would have been in ``STALE``. Its sequence becomes the
-  group's last event.
+  group's last event. When the error was found in the level stage, the
+  order stage may still judge such a message: its own order-stage error
+  then counts under that error instead of ``STALE``, and its change to the
+  order table stays (the group's next snapshot start clears it anyway).
 * A gap counts in ``GAPS`` and an old message in ``DUPLICATES``, instead of
   ``STALE``.
 * A new snapshot start is applied, as it would have been in ``STALE``.
