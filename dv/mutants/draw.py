@@ -26,14 +26,20 @@ BLOCKS = {
     "engine": {
         "prefix": "M",
         "include": "adm_*.v",
-        "skip": "adm_risk_*.v",
+        "skip": ("adm_risk_*.v", "adm_book_*.v"),
         "excluded": {"adm_top.v", "adm_ram_1r1w.v"},
     },
     "risk": {
         "prefix": "R",
         "include": "adm_risk_*.v",
-        "skip": None,
+        "skip": (),
         "excluded": {"adm_risk_top.v", "adm_risk_ram.v", "adm_risk_sync.v"},
+    },
+    "book": {
+        "prefix": "K",
+        "include": "adm_book_*.v",
+        "skip": (),
+        "excluded": {"adm_book_top.v", "adm_book_ram.v"},
     },
 }
 
@@ -81,6 +87,16 @@ RISK_UNIT_TESTS = {
     "exposure": "test_limits",
     "check": "test_checks",
     "csr": "test_kill",
+}
+
+# The order-book builder's units and the module of its tests aimed at each
+BOOK_UNIT_TESTS = {
+    "ingress": "test_opcodes",
+    "orders": "test_capacity",
+    "levels": "test_deep",
+    "alloc": "test_capacity",
+    "publish": "test_publish",
+    "csr": "test_registers",
 }
 
 
@@ -193,7 +209,7 @@ def candidates(rtl_dir, block, skip_reset=False):
         name = os.path.basename(path)
         if name in block["excluded"]:
             continue
-        if block["skip"] and fnmatch.fnmatch(name, block["skip"]):
+        if any(fnmatch.fnmatch(name, pattern) for pattern in block["skip"]):
             continue
         with open(path) as handle:
             text_lines = handle.read().splitlines()
@@ -222,6 +238,9 @@ def shuffle(items, seed, scratch):
 
 
 def test_for(file_name):
+    if file_name.startswith("adm_book_"):
+        unit = file_name[len("adm_book_"):-len(".v")].split("_")[0]
+        return BOOK_UNIT_TESTS.get(unit, "test_random")
     if file_name.startswith("adm_risk_"):
         unit = file_name[len("adm_risk_"):-len(".v")]
         return RISK_UNIT_TESTS.get(unit, DEFAULT_TEST)
