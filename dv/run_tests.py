@@ -57,7 +57,10 @@ def parse_job(text):
 
 def write_file_list(lists, root, path, extra=()):
     # One list with absolute paths, so the simulator can run in the job folder.
-    # Sources of the testbench always come from the repository.
+    # Sources of the testbench always come from the repository. An extra
+    # source that is itself a file list joins the lists.
+    lists = list(lists) + [source for source in extra if source.endswith(".f")]
+    extra = [source for source in extra if not source.endswith(".f")]
     lines = []
     for list_path in lists:
         if not os.path.exists(os.path.join(root, list_path)):
