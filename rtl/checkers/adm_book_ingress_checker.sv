@@ -163,13 +163,13 @@ module adm_book_ingress_checker #(
 
   // Reset sweep
   a_sweep_window :
-  assert property (disable iff (rst) sweep_valid == (since_reset_reg < SWEEP_CYCLES));
+  assert property (sweep_valid == (since_reset_reg < SWEEP_CYCLES));
   a_sweep_address :
-  assert property (disable iff (rst) sweep_valid |-> SINCE_W'(sweep_addr) == since_reset_reg);
+  assert property (sweep_valid |-> SINCE_W'(sweep_addr) == since_reset_reg);
   a_busy_window :
-  assert property (disable iff (rst) sweep_busy == (since_reset_reg < CLOSED_CYCLES));
+  assert property (sweep_busy == (since_reset_reg < CLOSED_CYCLES));
   a_closed_in_sweep :
-  assert property (disable iff (rst) since_reset_reg < CLOSED_CYCLES |-> !s_axis_feed_tready);
+  assert property (since_reset_reg < CLOSED_CYCLES |-> !s_axis_feed_tready);
   a_no_message_in_sweep :
   assert property (sweep_busy |-> !msg_valid);
   a_ready_when_free :
