@@ -305,6 +305,101 @@ synth-risk:
 	@echo "worst setup slack per unit before repair (ps)"
 	@$(call synth_unit_slack,$(RISK_SYNTH_DIR)/endpoints.rpt)
 
+# The order-book builder, a block of its own with its file lists and tests.
+# Its macro build tiles the large arrays with the 256 x 256 single-port RAM.
+
+BOOK_TOP := adm_book_top
+BOOK_RTL_F := rtl/adm_book.f
+BOOK_CHECKERS_F := rtl/checkers/book_checkers.f
+BOOK_MACRO_MODEL := rtl/macros/fakeram7_256x256.v
+BOOK_GROUPS ?= 16
+BOOK_BUCKET_BITS ?= 12
+BOOK_LEAF_BITS ?= 10
+BOOK_VERILATOR_LINT := verilator --lint-only -Wall --top-module $(BOOK_TOP) $(LINT_WAIVERS)
+BOOK_SLANG_LINT := slang --top $(BOOK_TOP) --quiet -Werror
+
+.PHONY: lint-book elab-book test-book synth-book
+
+lint-book:
+	$(BOOK_VERILATOR_LINT) -f $(BOOK_RTL_F)
+	$(BOOK_VERILATOR_LINT) +define+$(MACRO_DEFINE) $(BOOK_MACRO_MODEL) -f $(BOOK_RTL_F)
+	$(BOOK_SLANG_LINT) -f $(BOOK_RTL_F)
+	$(BOOK_SLANG_LINT) +define+$(MACRO_DEFINE) $(BOOK_MACRO_MODEL) -f $(BOOK_RTL_F)
+	$(BOOK_SLANG_LINT) -f $(BOOK_RTL_F) -f $(BOOK_CHECKERS_F)
+
+elab-book:
+	$(ELAB_LINT) $(call elab_top,$(BOOK_TOP)) $(call elab_files,$(BOOK_RTL_F))
+	$(ELAB_LINT) $(call elab_top,$(BOOK_TOP)) $(call elab_define,$(MACRO_DEFINE)) \
+	  $(call elab_trusted,$(BOOK_MACRO_MODEL)) $(call elab_files,$(BOOK_RTL_F))
+
+# Builder tests run at the product size unless BOOK_SIZE.<module> names
+# other GROUPS, BUCKET_BITS and LEAF_BITS. BOOK_TESTS picks modules by name.
+# Seeds are the builder's own, so that a module named like one of the
+# engine's does not share its seed.
+BOOK_ALL_TESTS := $(basename $(notdir $(wildcard dv/book/tests/test_*.py)))
+BOOK_TESTS ?= $(BOOK_ALL_TESTS)
+book_size = $(or $(BOOK_SIZE.$(1)),$(BOOK_GROUPS) $(BOOK_BUCKET_BITS) $(BOOK_LEAF_BITS))
+book_size_args = $(call sim_param,GROUPS,$(word 1,$(call book_size,$(1)))) \
+	$(call sim_param,BUCKET_BITS,$(word 2,$(call book_size,$(1)))) \
+	$(call sim_param,LEAF_BITS,$(word 3,$(call book_size,$(1))))
+
+# The capacity fill needs the product's order table, and a small leaf pool
+# keeps the leaf limits short. The snapshot module's sweep of 512 slots is
+# the shortest that a run of 64 snapshot starts outruns.
+BOOK_SIZE.test_capacity := 16 12 6
+BOOK_SIZE.test_deep := 4 10 8
+BOOK_SIZE.test_review := 4 8 6
+BOOK_SIZE.test_snapshots := 4 9 6
+
+BOOK_SEED_DEFAULT := 3001
+BOOK_SEED.test_capacity := 3011
+BOOK_SEED.test_deep := 3019
+BOOK_SEED.test_opcodes := 3023
+BOOK_SEED.test_publish := 3037
+BOOK_SEED.test_random := 3041
+BOOK_SEED.test_registers := 3049
+BOOK_SEED.test_reset := 3061
+book_seed = $(or $(BOOK_SEED.$(1)),$(BOOK_SEED_DEFAULT))
+
+book_job = '$(1)|dv/book/tests/$(1).py|$(BOOK_TOP)|$(call book_seed,$(1))|$(call book_size_args,$(1)) $(ARGS.$(1))'
+# Builder modules that run once more from a random start state
+BOOK_RANDOM_INIT_TESTS := $(filter test_reset test_registers,$(BOOK_TESTS))
+book_random_init_job = '$(1)_random_init|dv/book/tests/$(1).py|$(BOOK_TOP)|$(call book_seed,$(1))|$(call book_size_args,$(1)) $(call sim_random_init,$(RANDOM_INIT_SEED),$(BOOK_TOP))'
+
+# The end-to-end module runs the builder into the engine through a wrapper,
+# with both blocks' file lists
+BOOK_E2E_TESTS := test_end_to_end
+BOOK_SIZE.test_end_to_end := 4 8 8
+BOOK_E2E_FILES := rtl/adm.f rtl/checkers/checkers.f dv/book/e2e/adm_book_engine_tb.v
+book_e2e_job = '$(1)|dv/book/tests/$(1).py|adm_book_engine_tb|$(call book_seed,$(1))|$(call book_size_args,$(1))|$(BOOK_E2E_FILES)'
+
+BOOK_TEST_JOBS := $(foreach test,$(filter-out $(BOOK_E2E_TESTS),$(BOOK_TESTS)),$(call book_job,$(test))) \
+	$(foreach test,$(filter $(BOOK_E2E_TESTS),$(BOOK_TESTS)),$(call book_e2e_job,$(test))) \
+	$(foreach test,$(BOOK_RANDOM_INIT_TESTS),$(call book_random_init_job,$(test))) \
+	$(if $(wildcard dv/book/test_model.py),'test_book_model|dv/book/test_model.py|pytest|0')
+
+test-book:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(BOOK_RTL_F) $(BOOK_CHECKERS_F) \
+	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-book $(BOOK_TEST_JOBS)
+
+# The builder synthesized whole at the product size with the RAM macros, its
+# six units kept for slack per unit
+
+BOOK_UNITS := adm_book_ingress adm_book_orders adm_book_levels adm_book_alloc \
+	adm_book_publish adm_book_csr
+ASAP7_BOOK_MACRO_LIBS = $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
+BOOK_SYNTH_DIR := $(BUILD)/synth-book
+
+synth-book:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts" >&2; exit 1; }
+	mkdir -p $(BOOK_SYNTH_DIR)
+	$(call synth_run_speed,$(BOOK_TOP),$(BOOK_SYNTH_DIR),syn/adm_book.sdc,$(BOOK_RTL_F),$(MACRO_DEFINE),$(BOOK_UNITS),$(ASAP7_SLOW_LIBS) $(ASAP7_BOOK_MACRO_LIBS)) \
+	  > $(BOOK_SYNTH_DIR).log 2>&1 || { tail -20 $(BOOK_SYNTH_DIR).log; exit 1; }
+	@cat $(BOOK_SYNTH_DIR)/results.rpt
+	@$(call synth_layout_estimate,$(BOOK_SYNTH_DIR).log)
+	@echo "worst setup slack per unit before repair (ps)"
+	@$(call synth_unit_slack,$(BOOK_SYNTH_DIR)/endpoints.rpt)
+
 # Formal proofs, coverage and layout live in their own includes
 -include formal/formal.mk
 -include dv/coverage/coverage.mk
@@ -312,4 +407,5 @@ synth-risk:
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log $(BUILD)/coverage \
-	  $(BUILD)/test-risk $(BUILD)/mutants-risk $(BUILD)/synth-risk $(BUILD)/synth-risk.log $(BUILD)/coverage-risk
+	  $(BUILD)/test-risk $(BUILD)/mutants-risk $(BUILD)/synth-risk $(BUILD)/synth-risk.log $(BUILD)/coverage-risk \
+	  $(BUILD)/test-book $(BUILD)/synth-book $(BUILD)/synth-book.log
