@@ -202,7 +202,8 @@ module adm_book_levels #(
   reg [LEVEL_W-1:0] p5_depth_level_reg;
 
   // Book side and group state
-  reg [SIDES-1:0] root_valid_reg;
+  // Sized to the address space, so a read never runs past the array
+  reg [(1<<ROOT_ADDR_W)-1:0] root_valid_reg;
   reg [GROUPS-1:0] dead_reg;
   reg first_reg;
   reg clear_done_reg;
@@ -579,7 +580,7 @@ module adm_book_levels #(
     if (rst) begin
       stage_reg <= 7'd0;
       split_stage_reg <= 2'b00;
-      root_valid_reg <= {SIDES{1'b0}};
+      root_valid_reg <= {(1 << ROOT_ADDR_W) {1'b0}};
       dead_reg <= {GROUPS{1'b0}};
       first_reg <= 1'b1;
       clear_done_reg <= 1'b0;

@@ -35,7 +35,7 @@ module adm_book_ram #(
   reg [ROW_W-1:0] rd_row_reg;
   // Padding bits are written as zeros and never read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PAD_W-1:0] row_rd_data[0:ROWS-1];
+  wire [PAD_W-1:0] row_rd_data[0:(1<<ROW_W)-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_data_padded = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
@@ -56,10 +56,14 @@ module adm_book_ram #(
     end
   end
 
-  // Macro tiles
+  // Macro tiles. Row numbers past the last tile read zeros, so the row
+  // select never runs past the array.
   genvar row_index;
   genvar column;
   generate
+    for (row_index = ROWS; row_index < (1 << ROW_W); row_index = row_index + 1) begin : g_no_row
+      assign row_rd_data[row_index] = {PAD_W{1'b0}};
+    end
     for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
       for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
         fakeram7_256x256 u_macro (
