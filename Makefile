@@ -382,6 +382,18 @@ test-book:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(BOOK_RTL_F) $(BOOK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-book $(BOOK_TEST_JOBS)
 
+# The builder's mutants, each on a copy of rtl/ against its named builder test
+
+BOOK_MUTANT_TABLE ?= dv/mutants/book_mutants.tsv
+BOOK_SURVIVORS := dv/mutants/book_survivors.tsv
+
+.PHONY: mutants-book
+mutants-book:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --files $(BOOK_RTL_F) $(BOOK_CHECKERS_F) \
+	  $(SIM_RUNNER_ARGS) --build $(BUILD)/mutants-book --table $(BOOK_MUTANT_TABLE) \
+	  --survivors $(BOOK_SURVIVORS) $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE)) $(BOOK_TEST_JOBS) \
+	  $(if $(strip $(MUTANT_IDS)),--only $(MUTANT_IDS))
+
 # The builder synthesized whole at the product size with the RAM macros, its
 # six units kept for slack per unit
 
@@ -408,4 +420,4 @@ synth-book:
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log $(BUILD)/coverage \
 	  $(BUILD)/test-risk $(BUILD)/mutants-risk $(BUILD)/synth-risk $(BUILD)/synth-risk.log $(BUILD)/coverage-risk \
-	  $(BUILD)/test-book $(BUILD)/synth-book $(BUILD)/synth-book.log
+	  $(BUILD)/test-book $(BUILD)/mutants-book $(BUILD)/synth-book $(BUILD)/synth-book.log
