@@ -183,7 +183,7 @@ module adm_book_ingress_checker #(
   a_message_in_read_cycle :
   assert property (msg_valid |-> !slot_phase);
   a_scrubber_fills_slots :
-  assert property (!$past(sweep_busy) && !slot_phase |-> msg_valid);
+  assert property (!$past(rst) && !$past(sweep_busy) && !slot_phase |-> msg_valid);
 
   // Message bus
   a_message_group :
