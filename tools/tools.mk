@@ -17,6 +17,10 @@ COCOTB_VPI = $(shell cocotb-config --lib-name-path vpi icarus)
 SIM_COCOTB = $(SIM) sim -f {files} --top {top} --timescale 1ns/1ps --threads 1 -vpi $(COCOTB_VPI) {args}
 
 sim_param = -G $(1)=$(2)
+
+# A plain SystemVerilog testbench run in one call. The simulator exits
+# non-zero on $error, $fatal or a failed assertion.
+SIM_PLAIN = $(SIM) sim --timescale 1ns/1ps --threads 1
 sim_define = -D $(1)
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
