@@ -28,8 +28,8 @@ UNITS := adm_ingress adm_store adm_sched adm_net_outright adm_net_spread \
 # their outcomes of whole modules for the unmutated runs of the same jobs.
 # Steps start in this order, the longest chains first, and each prints its
 # wall and CPU time.
-CI_STEPS := ci-formal ci-formal-risk ci-tests ci-tests-risk ci-coverage ci-coverage-risk \
-	ci-lint ci-lint-risk ci-elab ci-elab-risk
+CI_STEPS := ci-formal ci-formal-risk ci-tests ci-tests-risk ci-tests-book ci-coverage ci-coverage-risk \
+	ci-lint ci-lint-risk ci-lint-book ci-elab ci-elab-risk ci-elab-book
 
 # The test runners find make's job slots through its named pipe, which make
 # 4.4 brought. An older make runs the steps one after another, each on every
@@ -49,7 +49,7 @@ sh -c 'start=$$(date +%s); $(MAKE) --no-print-directory $(1) $(2); status=$$?; \
 endef
 
 .PHONY: $(CI_STEPS)
-$(filter-out ci-tests ci-tests-risk,$(CI_STEPS)): ci-%:
+$(filter-out ci-tests ci-tests-risk ci-tests-book,$(CI_STEPS)): ci-%:
 	@$(call ci_step,$*)
 
 # The tests, then the mutants, whatever the tests gave
@@ -63,6 +63,13 @@ ci-tests-risk:
 	@status=0; \
 	$(call ci_step,test-risk) || status=1; \
 	$(call ci_step,mutants-risk,MUTANT_REUSE=$(BUILD)/test-risk) || status=1; \
+	exit $$status
+
+ci-tests-book:
+	@status=0; \
+	$(call ci_step,test-book-units) || status=1; \
+	$(call ci_step,test-book) || status=1; \
+	$(call ci_step,mutants-book,MUTANT_REUSE=$(BUILD)/test-book) || status=1; \
 	exit $$status
 
 # Every tool that ci and synth call, with its version
@@ -359,6 +366,8 @@ BOOK_SEED.test_publish := 3037
 BOOK_SEED.test_random := 3041
 BOOK_SEED.test_registers := 3049
 BOOK_SEED.test_reset := 3061
+BOOK_SEED.test_review := 3067
+BOOK_SEED.test_snapshots := 3079
 book_seed = $(or $(BOOK_SEED.$(1)),$(BOOK_SEED_DEFAULT))
 
 book_job = '$(1)|dv/book/tests/$(1).py|$(BOOK_TOP)|$(call book_seed,$(1))|$(call book_size_args,$(1)) $(ARGS.$(1))'
@@ -381,6 +390,20 @@ BOOK_TEST_JOBS := $(foreach test,$(filter-out $(BOOK_E2E_TESTS),$(BOOK_TESTS)),$
 test-book:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(BOOK_RTL_F) $(BOOK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-book $(BOOK_TEST_JOBS)
+
+# The unit benches of the order table and the level stage, plain
+# SystemVerilog with their own models, each ending on a PASSED line
+BOOK_UNIT_BENCHES := orders levels
+
+.PHONY: test-book-units
+test-book-units:
+	@mkdir -p $(BUILD)/test-book-units
+	@status=0; for unit in $(BOOK_UNIT_BENCHES); do \
+	  log=$(BUILD)/test-book-units/$$unit.log; \
+	  if $(SIM_PLAIN) -f dv/book/unit/$$unit/$$unit.f --top adm_book_$${unit}_tb > $$log 2>&1 && \
+	    grep -q ': PASSED$$' $$log; then echo "$$unit bench: passed"; \
+	  else echo "$$unit bench: FAILED"; tail -5 $$log; status=1; fi; \
+	done; exit $$status
 
 # The builder's mutants, each on a copy of rtl/ against its named builder test
 
@@ -420,4 +443,4 @@ synth-book:
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/verilator $(BUILD)/mutants $(BUILD)/synth $(BUILD)/synth.log $(BUILD)/coverage \
 	  $(BUILD)/test-risk $(BUILD)/mutants-risk $(BUILD)/synth-risk $(BUILD)/synth-risk.log $(BUILD)/coverage-risk \
-	  $(BUILD)/test-book $(BUILD)/mutants-book $(BUILD)/synth-book $(BUILD)/synth-book.log
+	  $(BUILD)/test-book $(BUILD)/test-book-units $(BUILD)/mutants-book $(BUILD)/synth-book $(BUILD)/synth-book.log
