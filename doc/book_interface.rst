@@ -339,7 +339,8 @@ group until a new snapshot start rebuilds it. The frozen books can still be
 read with depth reads.
 
 An error in the order or level stage reaches the group state machine some
-cycles after the message's tail was accepted, at most 64 cycles later. A
+cycles after the message's tail was accepted, at most 64 cycles later plus
+the time the message itself waited for an epoch. A
 message of the same group whose tail arrives in that window is still judged
 by the state machine as if the group were in its previous state:
 
@@ -355,8 +356,10 @@ by the state machine as if the group were in its previous state:
 
 Each error report carries the epoch of the message that found it, and the
 state machine ignores a report from an epoch older than the group's current
-one. So an error followed closely by a snapshot start never makes the
-rebuilt group ``STALE``. The counter and the sticky bit count every report.
+one. A report that arrives in the cycle in which a new snapshot start of its
+group is validated is judged against the new epoch, so it is ignored too.
+So an error followed closely by a snapshot start never makes the rebuilt
+group ``STALE``. The counter and the sticky bit count every report.
 
 Order table
 -----------
@@ -365,12 +368,17 @@ The order table holds every live order: its group, ID, instrument, side,
 price and remaining quantity. It has two banks of 2\ :sup:`BUCKET_BITS`
 buckets of four records each, and a stash of 16 records.
 
-Each bank has its own hash of the 64-bit ID. Bit *i* of the bucket index in
-bank *b* is the parity of the ID ANDed with row *i* of matrix *b*, for *i*
-from 0 to ``BUCKET_BITS``-1, so a reduced size takes the low rows. Row *i*
-has bit *i* set and bits *i*\ +1 to 11 clear, so any run of
-2\ :sup:`BUCKET_BITS` consecutive IDs aligned to its size fills every bucket
-of a bank exactly once.
+Each bank has its own hash of the 64-bit ID and the group. Bit *i* of the
+bucket index in bank *b* is the parity of the ID ANDed with row *i* of matrix
+*b*, for *i* from 0 to ``BUCKET_BITS``-1, so a reduced size takes the low
+rows. Bit *k* of the group number is then XORed into bit
+``BUCKET_BITS``-1-*k* of both indexes, for *k* from 0 to 3. Row *i* has bit
+*i* set and bits *i*\ +1 to 11 clear, so any run of 2\ :sup:`BUCKET_BITS`
+consecutive IDs of one group aligned to its size fills every bucket of a
+bank exactly once. The group bits keep groups that number their orders
+alike (1, 2, 3 and so on in every group) in different parts of the table.
+For example, with ``BUCKET_BITS`` = 12, ID 1 of group 0 goes to bucket
+0x25D of bank 0 and ID 1 of group 1 to bucket 0xA5D.
 
 .. list-table:: Hash matrices
    :header-rows: 1
@@ -431,8 +439,9 @@ choices of an ID are almost never full together. In 200 fills of 16,384
 random IDs the stash held one record at the most, and in 40 fills each the
 worst stash demand was 4 records at 20,000 orders, 25 at 22,000 and 83 at
 24,000. The stash of 16 therefore first overflows near 21,000 orders, about
-30% above the stated capacity. Runs of consecutive IDs, and IDs in a stride
-that is a power of two, need no stash at all. Below 16,384 orders an
+30% above the stated capacity. Runs of consecutive IDs, IDs in a stride
+that is a power of two, and 16 groups that each number 1,024 orders from 1
+needed no stash at all. Below 16,384 orders an
 ``ORDER_FULL`` can still occur in principle, with a probability far below
 one in 200 fills, and software can set the per-group ceilings to keep any
 single group from taking the whole table.
@@ -488,7 +497,8 @@ the epoch at the start of the sweep in progress and the epoch at the start
 of the last complete one. A new snapshot start would advance the epoch to
 the value of the latter only after 63 snapshot starts of the group since the
 start of the last complete sweep, and that snapshot start waits at the
-ingress, holding back every group, until the sweep in progress completes. A
+ingress, holding back every group. The rule is checked again each time the
+scrubber completes a sweep, so the wait can span two sweeps. A
 waiting ingress leaves every slot to the scrubber, so the wait lasts at most
 two sweeps, 2\ :sup:`BUCKET_BITS + 2` cycles. A feed that starts fewer than 63
 snapshots of one group per sweep never waits.
@@ -539,8 +549,10 @@ side. An update takes ``OUT_SEQ`` + 1 and sets ``OUT_SEQ`` to it.
   progress.
 * Clear. A new snapshot start makes the publisher's view ``SYNC`` (or
   ``LIVE``, when it is also a snapshot end), clears the group's dirty bits
-  and abandons a snapshot in progress. Nothing is sent for a group in
-  ``SYNC``.
+  and abandons a snapshot in progress. When the view was ``LIVE`` it also
+  sends a gap update, because the book the engine quotes from is gone. A
+  clear never cancels a gap update that is still waiting. Nothing else is
+  sent for a group in ``SYNC``.
 
 The publisher takes the groups that have something to send round robin, in
 group order from the one after the last group served. Within a group a gap
@@ -557,15 +569,17 @@ Publish enables and republish
 A group publishes only while its bit of ``PUBLISH_ENABLE`` is set (all clear
 after reset). While it is clear the group sends nothing and keeps nothing to
 send: its dirty bits stay clear and gaps and snapshots are dropped, but its
-view of the group state is kept up to date. Setting the bit of a group that
-is not ``LIVE`` sends a gap update, so the engine drops whatever it still
-quotes for the group. Setting the bit of a ``LIVE`` group sends nothing, and
-software follows it with a republish.
+view of the group state is kept up to date. A bit is *set* when a write
+changes it from 0 to 1. Setting the bit of a group that is not ``LIVE``
+sends a gap update, so the engine drops whatever it still quotes for the
+group. Setting the bit of a ``LIVE`` group starts a snapshot of it, so the
+engine is rebuilt from the builder's book. Bits at or above ``GROUPS`` are
+ignored.
 
 A write of ``REPUBLISH`` starts a fresh snapshot, from entry 0, of every
-group named in it that is ``LIVE`` and enabled, and abandons the snapshot in
-progress of such a group. It does nothing for the other groups, which send
-a snapshot when they next become ``LIVE``.
+group named in it that is ``LIVE`` and enabled, clears its dirty bits and
+abandons the snapshot in progress of such a group. It does nothing for the
+other groups, which send a snapshot when they next become ``LIVE``.
 
 Depth reads
 -----------
@@ -576,6 +590,10 @@ behind every message whose tail was accepted no later than the cycle in
 which the ``DEPTH_CTRL`` write was accepted, and ahead of every later one, so
 it sees the book as those messages left it. ``DEPTH_CTRL`` reads busy until the result is in
 ``DEPTH_PRICE`` and ``DEPTH_QTY``, and then shows whether the level exists.
+The read takes the book side and level that ``DEPTH_SIDE`` held when
+``DEPTH_CTRL`` was written. It waits behind a snapshot start that waits for
+its epoch, and it reads the frozen books of a ``STALE`` group like any
+other.
 
 Registers
 ---------
@@ -716,12 +734,14 @@ group are at 0x18 + 4 × *c* for code *c* from 0 to 9.
      - ``ORDER_COUNT``
      - RO
      - 0
-     - Live orders of the group
+     - Live orders of the group, as the order stage has counted them
    * - 0x14
      - ``LEAF_COUNT``
      - RO
      - 0
-     - Leaves owned by the group's book sides
+     - Leaves owned by the group's book sides, as the level stage has
+       counted them. Like ``ORDER_COUNT`` and ``FREE_LEAVES`` it follows a
+       message some cycles after its tail.
    * - 0x18 to 0x3C
      - counters
      - RC
@@ -812,8 +832,10 @@ After a reset of the builder alone:
 #. For every group, read the engine's ``EXPECTED`` register and write
    ``OUT_SEQ`` with it minus 1, so that the builder's updates follow the
    engine's last event.
-#. Write ``PUBLISH_ENABLE`` with every group. Every group is ``STALE``, so
-   each sends a gap update and the engine withdraws its implieds.
+#. Write ``PUBLISH_ENABLE`` with every group. A group that is not ``LIVE``
+   sends a gap update and the engine withdraws its implieds. A group that a
+   feed snapshot has already made ``LIVE`` since the reset sends its
+   snapshot, which rebuilds the engine's book.
 #. Ask the feed handler for a snapshot of every group that ``RECOVERY``
    shows. As each group's snapshot ends, the builder publishes the group's
    snapshot and the engine goes ``LIVE``.
@@ -837,7 +859,7 @@ Timing
        update it causes, idle builder, ``m_axis_tob`` ready
      - at most 24
    * - Tail handshake of the message that finds an order or level error to
-       the ingress state change
+       the ingress state change, not counting the message's own epoch wait
      - at most 64
    * - Cycles with ``rst`` low before ``s_axis_feed_tready`` can rise
      - 2\ :sup:`BUCKET_BITS` + 2

@@ -87,8 +87,8 @@ otherwise to the scrubber. A waiting depth read blocks further tails until
 it has issued, which fixes its place among the messages. The ingress keeps
 the group epochs, the epoch at the start of the sweep in progress and the
 epoch at the start of the last complete sweep. A new snapshot start whose
-next epoch equals the latter waits in the issue register until the scrubber
-wraps.
+next epoch equals the latter waits before validation, holding back the feed,
+and is checked again at every wrap of the scrubber.
 
 Error reports from the order and level stages carry their message's epoch.
 A report of an error code (5 to 9) whose epoch is the group's current one
@@ -162,8 +162,12 @@ next operation on the same book side waits one slot when the one ahead is
 in L2. It then takes the root row from the L5 register (the root bypass).
 Its leaf read comes after the first leaf write, and when it picks the leaf
 whose write is still waiting for L7 it takes that row instead (the leaf
-bypass). An operation in L2 that may split (an add to a full leaf) holds
-the next slot, which frees the write cycle that L7 needs.
+bypass). A split is known in L4, from the compares of L3. The operation
+then in L2 is cancelled, having read but written nothing, and starts again
+from a replay register in the next read cycle, ahead of the FIFO. Its own
+L5 write cycle is thereby left to the split's second leaf write in L7. A
+split costs one slot, and an add to an existing level of a full leaf costs
+none.
 
 A clear waits in L0 until the stages behind it are empty. It then clears
 the group's root valid bits and dead bit, frees the group's leaves in
@@ -240,8 +244,9 @@ buses use the fields of ``adm_book_defs.vh``.
 
 ``clear`` is set on the first entry of a new snapshot start, and ``event``
 with ``state`` (``LIVE`` or ``STALE``) on the last. ``last`` marks the last
-entry of a message. A message that needs neither an operation nor a clear
-nor an event produces no entry. An error found in the order stage produces
+entry of a message. An applied message that needs no level operation still
+produces one ``NONE`` entry, so that the level stage can count it in
+``STALE`` when its group is dead there. An error found in the order stage produces
 one ``NONE`` entry with the ``STALE`` event, and keeps the ``clear`` of a
 snapshot start.
 
