@@ -164,7 +164,7 @@ Its leaf read comes after the first leaf write, and when it picks the leaf
 whose write is still waiting for L7 it takes that row instead (the leaf
 bypass). A split is known in L4, from the compares of L3. The operation
 then in L2 is cancelled, having read but written nothing, and starts again
-from a replay register in the next read cycle, ahead of the FIFO. Its own
+at L0 in that same read cycle from its L1 register, while the FIFO is held. Its own
 L5 write cycle is thereby left to the split's second leaf write in L7. A
 split costs one slot, and an add to an existing level of a full leaf costs
 none.

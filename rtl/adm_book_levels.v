@@ -5,7 +5,9 @@
 // reads its root in L0 and its leaf in L2, commits in L4 and writes in L5,
 // and a split writes its new leaf in L7. Two bypasses, the new root row from
 // L5 into L1 and a split's new leaf row into L3, keep one operation per slot
-// on different book sides and one per two slots on the same one.
+// on different book sides and one per two slots on the same one. A split in
+// L4 cancels the operation in L2 and starts it again at once, so that L7
+// gets the write cycle which that operation would have used in L5.
 `include "adm_book_defs.vh"
 
 module adm_book_levels #(
@@ -83,6 +85,10 @@ module adm_book_levels #(
   reg [7:1] stage_reg;
   reg [7:6] split_stage_reg;
 
+  // Split in L4 with an operation in L2, and the replay of that operation
+  wire split_ahead;
+  wire replay;
+
   // -------------------------------------------------------------------------
   // Entry FIFO
   // -------------------------------------------------------------------------
@@ -117,8 +123,8 @@ module adm_book_levels #(
   // Operations enter only in read cycles, so the stages pair up and each
   // register below holds its operation for two cycles. P1 serves L1 and L2,
   // R1 serves L2 and L3, P3 serves L3 and L4, R3 serves L4, and P5 serves L5
-  // to L7 (nothing enters behind a possible split, so P5 is not reloaded
-  // before its L7 write).
+  // to L7. The operation behind a split never reaches L3, so P5 is not
+  // reloaded before the L7 write.
 
   reg [`BOOK_OP_W-1:0] p1_op_reg;
   reg [GROUP_W-1:0] p1_group_reg;
@@ -224,24 +230,37 @@ module adm_book_levels #(
   wire clear_apply = read_cycle && !rst && clear_wait && !busy;
 
   wire side_hazard = stage_reg[2] && p1_writes && head_book && (p1_side_reg == head_side);
-  wire split_hazard = stage_reg[2] && r1_may_split_reg;
 
-  // The op in L4 takes the last queued leaf in the next cycle if it splits.
+  // Leaf supply
+  // The ops in L2 and L4 may each take a queued leaf before ours reaches L4.
   // Leaves freed in flight show up in pending or the queue within a few
-  // cycles, so we wait while any may still come.
-  wire queue_short = (alloc_count == {`BOOK_PREFETCH_W{1'b0}}) ||
-      ((alloc_count == {{(`BOOK_PREFETCH_W - 1) {1'b0}}, 1'b1}) &&
-      stage_reg[4] && p3_may_split_reg);
+  // cycles, so we wait while any may still come. A replayed op is not
+  // checked again, because the only take between its two starts is that of
+  // the split, which its first check already counted.
+  wire [1:0] takes_ahead = {1'b0, stage_reg[2] && r1_may_split_reg} +
+      {1'b0, stage_reg[4] && p3_may_split_reg};
+  wire queue_short = alloc_count <= {{(`BOOK_PREFETCH_W - 2) {1'b0}}, takes_ahead};
   wire leaf_may_come = alloc_pending || busy || (clear_recent_reg != 2'b00);
   wire alloc_hazard = head_add && queue_short && leaf_may_come;
 
-  assign pop = read_cycle && !rst && head_valid && !clear_wait && !side_hazard && !split_hazard &&
+  // The FIFO waits for the replay of the op behind a split, which is still
+  // in P1 because nothing has popped since.
+  assign pop = read_cycle && !rst && head_valid && !clear_wait && !side_hazard && !split_ahead &&
       !alloc_hazard;
 
-  wire root_read = pop && head_book;
-  wire root_bypass_next = stage_reg[4] && p3_writes && (p3_side_reg == head_side);
+  // Root read of the popped or the replayed op
+  // The read and its address follow split_ahead rather than the replay, to
+  // keep the capacity checks off the RAM pins. A split that then fails on
+  // capacity leaves a wasted read.
+  wire p1_book = p1_op_reg != `BOOK_OP_NONE;
+  wire [`BOOK_SIDE_W-1:0] start_side = split_ahead ? p1_side_reg : head_side;
+  wire root_read = (pop && head_book) || (split_ahead && p1_book);
+  wire root_bypass_next = stage_reg[4] && p3_writes && (p3_side_reg == start_side);
 
   always @(posedge clk) begin
+    if (pop || replay) begin
+      p1_bypass_reg <= root_bypass_next;
+    end
     if (pop) begin
       p1_op_reg <= head_op;
       p1_group_reg <= head_group;
@@ -253,7 +272,6 @@ module adm_book_levels #(
       p1_state_reg <= head[`BOOK_LVL_STATE];
       p1_last_reg <= head[`BOOK_LVL_LAST];
       p1_epoch_reg <= head[`BOOK_LVL_EPOCH];
-      p1_bypass_reg <= root_bypass_next;
     end
   end
 
@@ -263,7 +281,7 @@ module adm_book_levels #(
 
   wire root_write = stage_reg[5] && p5_root_we_reg;
   wire [ROOT_ADDR_W-1:0] root_addr = root_write ? p5_side_reg[ROOT_ADDR_W-1:0]
-      : head_side[ROOT_ADDR_W-1:0];
+      : start_side[ROOT_ADDR_W-1:0];
   wire [ROOT_W-1:0] root_rd_data;
 
   adm_book_ram #(
@@ -519,6 +537,13 @@ module adm_book_levels #(
   wire commit = !dead && !capacity_error && book_op && leaf_changed;
   wire stale_report = dead && first_reg && !stale_event;
 
+  // Cancel and replay
+  // The op in L2 would write in our L7 cycle. It has read but written
+  // nothing, so it drops out before L3 and starts again in this read cycle.
+  // A split that fails on capacity writes no second leaf and cancels nothing.
+  assign split_ahead = stage_reg[4] && stage_reg[2] && leaf_split;
+  assign replay = split_ahead && commit;
+
   // Published value before and after
   wire [LEVEL_W-1:0] old_first = p3_root_reg[`BOOK_ROOT_FIRST];
   wire [LEVEL_W-1:0] new_first = new_root[`BOOK_ROOT_FIRST];
@@ -587,7 +612,7 @@ module adm_book_levels #(
       clear_recent_reg <= 2'b00;
       credit_reg <= 1'b0;
     end else begin
-      stage_reg <= {stage_reg[6:1], pop};
+      stage_reg <= {stage_reg[6:3], stage_reg[2] && !replay, stage_reg[1], pop || replay};
       split_stage_reg <= {split_stage_reg[6], stage_reg[5] && p5_move_we_reg};
       clear_recent_reg <= {clear_recent_reg[0], clear_apply};
       credit_reg <= pop;

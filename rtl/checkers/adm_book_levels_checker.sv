@@ -12,8 +12,14 @@ module adm_book_levels_checker #(
     input logic pop,
     input logic credit_return,
     input logic [7:1] stage_reg,
-    input logic r1_may_split_reg,
     input logic clear_apply,
+
+    // Cancel and replay
+    input logic split_ahead,
+    input logic replay,
+    input logic [`BOOK_OP_W-1:0] replay_op,
+    input logic [`BOOK_SIDE_W-1:0] replay_side,
+    input logic [`BOOK_SIDE_W-1:0] split_side,
 
     // Root RAM
     input logic root_read,
@@ -180,9 +186,6 @@ module adm_book_levels_checker #(
   else $error("levels: result outside a write cycle");
 
   // Hazards
-  a_nothing_behind_split :
-  assert property (pop |-> !(stage_reg[2] && r1_may_split_reg))
-  else $error("levels: entry issued one slot behind a possible split");
   a_clear_on_empty :
   assert property (clear_apply |-> stage_reg == '0 && !slot_phase)
   else $error("levels: clear applied with operations in flight");
@@ -191,6 +194,58 @@ module adm_book_levels_checker #(
                    event_kind == `BOOK_EVENT_CLEAR);
   a_clear_only_applied :
   assert property (alloc_clear_valid |-> clear_apply);
+
+  // -------------------------------------------------------------------------
+  // Cancel and replay
+  // -------------------------------------------------------------------------
+
+  // Order number of each op from its pop, carried through L1 to L4
+  logic [15:0] popped_reg;
+  logic [15:0] order_reg[1:4];
+  logic [15:0] committed_reg;
+  logic [15:0] start_order;
+
+  assign start_order = replay ? order_reg[2] : popped_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      popped_reg <= '0;
+      committed_reg <= '0;
+    end else begin
+      if (pop) popped_reg <= popped_reg + 1'b1;
+      if (stage_reg[4]) committed_reg <= committed_reg + 1'b1;
+    end
+    order_reg[1] <= start_order;
+    for (int k = 2; k <= 4; k++) order_reg[k] <= order_reg[k-1];
+  end
+
+  a_commit_in_order :
+  assert property (stage_reg[4] |-> order_reg[4] == committed_reg)
+  else $error("levels: op %0d reached L4 when op %0d was due", order_reg[4], committed_reg);
+  a_replay_next :
+  assert property (replay |-> order_reg[2] == order_reg[4] + 1'b1 && !pop && !slot_phase)
+  else $error("levels: replayed op is not the one right behind the split");
+  a_replay_after_split :
+  assert property (replay |-> stage_reg[4] && stage_reg[2] && split_ahead ##3 leaf_write_second)
+  else $error("levels: op cancelled without a split in L4");
+  a_split_cancels :
+  assert property (leaf_write_second && $past(stage_reg[2], 3) |-> $past(replay, 3))
+  else $error("levels: op left in L2 behind a split");
+  a_split_slot_free :
+  assert property (leaf_write_second |-> !stage_reg[5])
+  else $error("levels: op in L5 beside the second leaf write of a split");
+  a_replay_no_credit :
+  assert property (replay |=> !credit_return)
+  else $error("levels: credit returned for a replay");
+  a_replay_other_side :
+  assert property (replay |-> replay_side != split_side)
+  else $error("levels: op replayed on the book side of the split ahead of it");
+
+  // The replayed add is not checked for leaves again. Its first check left
+  // one queued leaf for the split and at least one for itself.
+  a_replay_leaf_supply :
+  assert property (replay && replay_op == `BOOK_OP_ADD |-> alloc_count >= 2)
+  else $error("levels: add replayed with %0d queued leaves", alloc_count);
 
   // -------------------------------------------------------------------------
   // Rows written
@@ -310,6 +365,16 @@ module adm_book_levels_checker #(
   cover property (clear_apply);
   c_same_side_bypass :
   cover property (root_write ##1 root_read);
+  c_replay :
+  cover property (replay);
+  c_replay_depth :
+  cover property (replay && replay_op == `BOOK_OP_DEPTH);
+  c_replay_none :
+  cover property (replay && replay_op == `BOOK_OP_NONE);
+  c_split_nothing_behind :
+  cover property (leaf_write_second && !$past(stage_reg[2], 3));
+  c_split_failed_behind :
+  cover property (split_ahead && !replay);
 
 endmodule
 
@@ -324,8 +389,12 @@ bind adm_book_levels adm_book_levels_checker #(
     .pop(pop),
     .credit_return(credit_return),
     .stage_reg(stage_reg),
-    .r1_may_split_reg(r1_may_split_reg),
     .clear_apply(clear_apply),
+    .split_ahead(split_ahead),
+    .replay(replay),
+    .replay_op(p1_op_reg),
+    .replay_side(p1_side_reg),
+    .split_side(p3_side_reg),
     .root_read(root_read),
     .root_write(root_write),
     .root_write_side(p5_side_reg),

@@ -29,7 +29,10 @@ module adm_book_levels_alloc_stub #(
   int queue[$];
   int count[GROUPS];
 
-  // The queue refills one leaf per cycle with a random free one
+  // Chance of a refill in a cycle, set by the bench to starve the queue
+  int refill_percent = 100;
+
+  // The queue refills at most one leaf per cycle with a random free one
   always @(posedge clk) begin
     if (rst) begin
       foreach (owned[l]) begin
@@ -64,7 +67,9 @@ module adm_book_levels_alloc_stub #(
         end
         count[clear_group] = 0;
       end
-      if (queue.size() < `BOOK_PREFETCH) begin
+      if (queue.size() < `BOOK_PREFETCH && (refill_percent >= 100 || $urandom_range(
+              99
+          ) < refill_percent)) begin
         automatic int free_list[$];
         foreach (owned[l]) if (!owned[l] && !queued[l]) free_list.push_back(l);
         if (free_list.size() != 0) begin

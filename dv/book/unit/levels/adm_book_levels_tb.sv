@@ -457,6 +457,24 @@ module adm_book_levels_tb;
     if (credits > `BOOK_LVL_FIFO_DEPTH) $error("tb: more credits returned than taken");
   end
 
+  // Pop times, one credit return each, for the throughput cases
+  int cycle = 0;
+  bit timing = 0;
+  int pop_cycles [$];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst && timing && credit_return) pop_cycles.push_back(cycle);
+  end
+
+  // Reach of the cancel, read from the stage only to show the cases ran
+  int n_replays, n_failed_behind;
+
+  always @(posedge clk) begin
+    if (!rst && dut.replay) n_replays++;
+    if (!rst && dut.split_ahead && !dut.replay) n_failed_behind++;
+  end
+
   // -------------------------------------------------------------------------
   // Monitors
   // -------------------------------------------------------------------------
@@ -647,9 +665,62 @@ module adm_book_levels_tb;
     leaf_ceiling[g*CEIL_W+:CEIL_W] = CEIL_W'(value);
   endtask
 
+  // Every level of a side best first, two ticks apart, so that the leaves
+  // fill in turn and a price between two levels is free
+  task automatic build_spaced(int s, int levels, int base);
+    for (int k = 0; k < levels; k++) begin
+      send(make_entry(`BOOK_OP_ADD, s, s[0] ? base + 2 * k : base - 2 * k, $urandom_range(90, 10)));
+    end
+  endtask
+
+  // An add at one of the side's prices
+  function automatic logic [`BOOK_LVL_W-1:0] existing_add(int s);
+    int price;
+    longint qty;
+    if (!pick_level(s, price, qty)) $fatal(1, "tb: no level to add to on side %0d", s);
+    return make_entry(`BOOK_OP_ADD, s, price, $urandom_range(50, 1));
+  endfunction
+
+  // Sends the entries with the FIFO never empty and checks that the pops
+  // took two cycles each, plus one slot for every split that the model
+  // finds among them (each has an op behind it)
+  task automatic timed_run(string name, logic [`BOOK_LVL_W-1:0] entries[$], int planned_splits);
+    int span;
+    int limit;
+    int splits = n_splits_half + n_splits_alone;
+    drain();
+    push_percent = 100;
+    pop_cycles.delete();
+    timing = 1;
+    foreach (entries[i]) send(entries[i]);
+    splits = n_splits_half + n_splits_alone - splits;
+    if (splits != planned_splits) begin
+      $error("tb: %s: %0d splits, %0d planned", name, splits, planned_splits);
+      errors++;
+    end
+    drain();
+    timing = 0;
+    if (pop_cycles.size() != entries.size()) begin
+      $error("tb: %s: %0d pops for %0d entries", name, pop_cycles.size(), entries.size());
+      errors++;
+      return;
+    end
+    span  = pop_cycles[$] - pop_cycles[0];
+    limit = 2 * (entries.size() - 1 + splits);
+    $display(
+        "tb: %s: %0d ops, %0d splits, %0d cycles from first to last pop (limit %0d), %.2f cycles per op",
+        name, entries.size(), splits, span, limit, real'(span) / (entries.size() - 1));
+    if (span > limit) begin
+      $error("tb: %s: slots lost, %0d cycles where %0d were expected", name, span, limit);
+      errors++;
+    end
+  endtask
+
   int seed;
   int sides_a[$];
   int sides_b[$];
+  int sides_c[$];
+  logic [`BOOK_LVL_W-1:0] batch[$];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -747,8 +818,9 @@ module adm_book_levels_tb;
     // Clears, events and stale entries in random traffic
     $display("tb: clears and events");
     for (int round = 0; round < 30; round++) begin
+      int pick;
       random_ops(60, '{0, 1, 2, 43, 44}, 0, 120, 65);
-      automatic int pick = $urandom_range(4);
+      pick = $urandom_range(4);
       case (pick)
         0: clear_group($urandom_range(GROUPS - 1));
         1: send(make_entry(NONE, 42 * $urandom_range(GROUPS - 1), 0, 0, 0, 1, STALE));
@@ -767,13 +839,118 @@ module adm_book_levels_tb;
     read_all();
     drain();
 
+    // Adds to existing levels of full leaves on eight book sides in turn.
+    // Each may split, and none may hold the slot behind it.
+    $display("tb: full leaves, existing levels");
+    clear_group(0);
+    clear_group(1);
+    drain();
+    for (int g = 0; g < GROUPS; g++) set_ceiling(g, POOL);
+    sides_c = '{10, 11, 12, 13, 14, 15, 16, 17};
+    foreach (sides_c[i]) build_spaced(sides_c[i], 32, 5000);
+    drain();
+    check_pool();
+    batch.delete();
+    for (int n = 0; n < 96; n++) batch.push_back(existing_add(sides_c[n%8]));
+    timed_run("existing levels", batch, 0);
+
+    // The same with one split on every side, half of them followed by a
+    // depth read. Levels are only added, so every price picked stays.
+    $display("tb: full leaves, splits mixed in");
+    batch.delete();
+    for (int n = 0; n < 96; n++) begin
+      automatic int s = sides_c[n%8];
+      automatic int j = (n - 4) / 9;
+      automatic logic [`BOOK_LVL_W-1:0] e;
+      if (n >= 4 && n < 76 && (n - 4) % 9 == 0) begin
+        automatic int gap = (j % 2 == 0) ? 7 : 31;
+        e = make_entry(`BOOK_OP_ADD, s, s[0] ? 5000 + gap : 5000 - gap, 9);
+      end else if (n >= 5 && n < 77 && (n - 5) % 9 == 0 && j % 2 == 1) begin
+        e = make_entry(`BOOK_OP_DEPTH, s, 0, $urandom_range(33));
+      end else begin
+        e = existing_add(s);
+      end
+      batch.push_back(e);
+    end
+    timed_run("splits mixed in", batch, 8);
+    read_all();
+    drain();
+    check_pool();
+
+    // A split that fails on the leaf ceiling with an op behind it, then a
+    // split with the dead group's entries behind it, each reported once
+    $display("tb: dead group behind a split");
+    build_spaced(50, 16, 800);
+    build_spaced(20, 16, 800);
+    drain();
+    set_ceiling(1, 1);
+    send(make_entry(ADD, 50, 793, 5));
+    send(make_entry(ADD, 51, 900, 5));
+    send(existing_add(10));
+    send(make_entry(ADD, 20, 769, 5));
+    send(make_entry(ADD, 52, 700, 3, 0, 0, 0, 0));
+    send(make_entry(`BOOK_OP_SUB, 52, 700, 3));
+    send(make_entry(ADD, 20, 793, 4));
+    send(make_entry(NONE, 53, 0, 0));
+    send(make_entry(`BOOK_OP_DEPTH, 20, 0, 15));
+    drain();
+    read_side(20);
+    clear_group(1);
+    drain();
+    set_ceiling(1, POOL);
+    check_pool();
+
+    // Creates back to back on empty book sides while the queue refills
+    // slowly. An add must wait for leaves still to come, so LEVEL_FULL
+    // comes only once the pool is owned.
+    $display("tb: slow leaf supply");
+    clear_group(0);
+    clear_group(1);
+    drain();
+    u_alloc.refill_percent = 8;
+    begin
+      automatic int full_before = n_full_pool;
+      for (int k = 0; k < 36; k++) begin
+        send(make_entry(ADD, (k % 2) ? 42 + k / 2 : k / 2, 300 + k, 5));
+      end
+      drain();
+      if (n_full_pool - full_before != 2) begin
+        $error("tb: %0d adds found the pool full, 2 were planned", n_full_pool - full_before);
+        errors++;
+      end
+    end
+    check_pool();
+    u_alloc.refill_percent = 100;
+    clear_group(0);
+    clear_group(1);
+    drain();
+
+    // Splits with an op behind each while the queue refills slowly, so
+    // that replayed adds meet a short queue
+    for (int k = 0; k < 6; k++) build_spaced(20 + k, 16, 600);
+    drain();
+    u_alloc.refill_percent = 8;
+    for (int k = 0; k < 12; k++) begin
+      automatic int s = 20 + k % 6;
+      send(make_entry(ADD, s, s[0] ? 600 + 2 * k + 1 : 600 - 2 * k - 1, 3));
+      send(existing_add(20 + (k + 3) % 6));
+    end
+    drain();
+    check_pool();
+    u_alloc.refill_percent = 100;
+    read_all();
+    clear_group(0);
+    drain();
+
     $display("tb: creates %0d, half splits %0d, alone splits %0d, frees %0d", n_creates,
              n_splits_half, n_splits_alone, n_frees);
     $display("tb: full pool %0d, full side %0d, ceiling %0d, stale reports %0d, clears %0d",
              n_full_pool, n_full_side, n_full_ceiling, n_stale_reports, n_clears);
     $display("tb: top writes %0d, depth reads %0d", n_tops, n_checked_depth);
+    $display("tb: replays %0d, failed splits with an op behind %0d", n_replays, n_failed_behind);
     if (errors != 0 || n_splits_half == 0 || n_splits_alone == 0 || n_frees == 0 ||
-        n_full_pool == 0 || n_full_side == 0 || n_full_ceiling == 0) begin
+        n_full_pool == 0 || n_full_side == 0 || n_full_ceiling == 0 || n_replays == 0 ||
+        n_failed_behind == 0) begin
       $error("tb: FAILED, %0d mismatches", errors);
       $fatal(1);
     end
