@@ -1,12 +1,13 @@
 // Feed ingress of the order-book builder
 //
 // We register every accepted beat, pair heads with tails by the engine's
-// framing rules and hash the head's ID while the tail is on its way. A
-// complete message is validated in the cycle after its tail against the group
-// state in flops, and an applied message or gap event goes to the order stage
-// in the next read cycle that has credits for it, through a one-entry wait
-// register when it has to. Read cycles left over go to depth reads and then
-// to the scrubber, and the ingress also runs the reset sweep and the epochs.
+// framing rules and hash the head's ID and group while the tail is on its
+// way. A complete message is validated in the cycle after its tail against
+// the group state in flops, and an applied message or gap event goes to the
+// order stage in the next read cycle that has credits for it, through a
+// one-entry wait register when it has to. Read cycles left over go to depth
+// reads and then to the scrubber, and the ingress also runs the reset sweep
+// and the epochs.
 `include "adm_book_defs.vh"
 `include "adm_book_hash.vh"
 
@@ -88,14 +89,27 @@ module adm_book_ingress #(
   integer g;
 
   // Bucket index of an ID in one bank. Bits at and above BUCKET_BITS are 0.
+  // Group bit k flips index bit BUCKET_BITS-1-k, so that groups numbering
+  // their orders alike land in different parts of the table. We take the raw
+  // TDEST, which keeps the range compare off the parity tree, because an
+  // unrouted message is dropped before it can issue.
   function automatic [HASH_W-1:0] bucket_hash;
     input [`BOOK_ID_W-1:0] id;
+    input [GROUP_W-1:0] group;
     input [`BOOK_ID_W*HASH_W-1:0] rows;
     integer i;
+    integer k;
+    reg mix;
     begin
       bucket_hash = {HASH_W{1'b0}};
       for (i = 0; i < BUCKET_BITS; i = i + 1) begin
-        bucket_hash[i] = ^(id & rows[i*`BOOK_ID_W+:`BOOK_ID_W]);
+        mix = 1'b0;
+        for (k = 0; k < GROUP_W; k = k + 1) begin
+          if (BUCKET_BITS - 1 - k == i) begin
+            mix = group[k];
+          end
+        end
+        bucket_hash[i] = ^(id & rows[i*`BOOK_ID_W+:`BOOK_ID_W]) ^ mix;
       end
     end
   endfunction
@@ -474,8 +488,8 @@ module adm_book_ingress #(
       head_id_reg <= beat_data_reg[`BOOK_HEAD_ID];
       head_price_reg <= beat_data_reg[`BOOK_HEAD_PRICE];
       head_qty_reg <= beat_data_reg[`BOOK_HEAD_QTY];
-      head_hash0_reg <= bucket_hash(beat_data_reg[`BOOK_HEAD_ID], `BOOK_HASH0_ROWS);
-      head_hash1_reg <= bucket_hash(beat_data_reg[`BOOK_HEAD_ID], `BOOK_HASH1_ROWS);
+      head_hash0_reg <= bucket_hash(beat_data_reg[`BOOK_HEAD_ID], beat_dest_reg, `BOOK_HASH0_ROWS);
+      head_hash1_reg <= bucket_hash(beat_data_reg[`BOOK_HEAD_ID], beat_dest_reg, `BOOK_HASH1_ROWS);
       head_base_reg <= side_base(beat_group);
     end
   end

@@ -17,7 +17,11 @@ module adm_book_ingress_checker #(
     input logic [1:0] order_credit_return,
     input logic level_credit_return,
     input logic order_report_valid,
+    input logic [`BOOK_GROUP_W-1:0] order_report_group,
+    input logic [`BOOK_CODE_W-1:0] order_report_code,
     input logic level_report_valid,
+    input logic [`BOOK_GROUP_W-1:0] level_report_group,
+    input logic [`BOOK_CODE_W-1:0] level_report_code,
     input logic count_valid,
     input logic [`BOOK_CODE_W-1:0] count_code,
     input logic depth_req_valid,
@@ -86,13 +90,21 @@ module adm_book_ingress_checker #(
   wire is_depth = msg_valid && (kind == `BOOK_KIND_DEPTH);
   wire is_clear = is_message && msg[`BOOK_MSG_CLEAR];
 
-  // Bucket index, written out again from the specification's rule
-  function automatic logic [`BOOK_HASH_W-1:0] reference_hash(input logic [63:0] key,
-                                                             input logic [767:0] rows);
+  function automatic logic error_code(input logic [`BOOK_CODE_W-1:0] code);
+    return (code >= `BOOK_CODE_DUPLICATE_ID) && (code <= `BOOK_CODE_LEVEL_FULL);
+  endfunction
+
+  // Bucket index, written out again from the specification's rule: the
+  // matrix parity, then group bit k into index bit BUCKET_BITS-1-k
+  function automatic logic [`BOOK_HASH_W-1:0] reference_hash(
+      input logic [63:0] key, input logic [GROUP_W-1:0] owner, input logic [767:0] rows);
     logic [`BOOK_HASH_W-1:0] result;
     result = '0;
     for (int row = 0; row < BUCKET_BITS; row++) begin
       result[row] = ^(key & rows[64*row+:64]);
+    end
+    for (int k = 0; k < GROUP_W && k < BUCKET_BITS; k++) begin
+      result[BUCKET_BITS-1-k] ^= owner[k];
     end
     return result;
   endfunction
@@ -138,12 +150,17 @@ module adm_book_ingress_checker #(
   logic state_illegal;
   logic [GROUPS-1:0] stale_groups;
   logic [GROUPS-1:0] report_expected;
+  logic [GROUPS-1:0] report_at_clear;
   always_comb begin
     state_illegal = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       state_illegal = state_illegal || (group_state[2*g+:2] == 2'd3);
       stale_groups[g] = group_state[2*g+:2] == `BOOK_STATE_STALE;
       report_expected[g] = report_stale[g] && !(validate && v_clear && (int'(head_group_reg) == g));
+      report_at_clear[g] = validate && v_clear && (int'(head_group_reg) == g) &&
+          ((order_report_valid && (int'(order_report_group) == g) &&
+            error_code(order_report_code)) ||
+          (level_report_valid && (int'(level_report_group) == g) && error_code(level_report_code)));
     end
   end
 
@@ -199,9 +216,9 @@ module adm_book_ingress_checker #(
   assert property (is_message |-> msg[`BOOK_MSG_LEVEL] == 8'd0);
   a_message_hash :
   assert property (is_message |-> (hash0 == reference_hash(
-      id, `BOOK_HASH0_ROWS
+      id, group, `BOOK_HASH0_ROWS
   )) && (hash1 == reference_hash(
-      id, `BOOK_HASH1_ROWS
+      id, group, `BOOK_HASH1_ROWS
   )));
   a_message_live :
   assert property (is_message && msg[`BOOK_MSG_EVENT] |-> msg[`BOOK_MSG_STATE] == `BOOK_STATE_LIVE);
@@ -283,6 +300,8 @@ module adm_book_ingress_checker #(
   ));
   a_report_stale :
   assert property (report_expected != '0 |=> ($past(report_expected) & ~stale_groups) == '0);
+  a_report_at_clear_ignored :
+  assert property (report_at_clear != '0 |=> ($past(report_at_clear) & stale_groups) == '0);
 
 endmodule
 
@@ -301,7 +320,11 @@ bind adm_book_ingress adm_book_ingress_checker #(
     .order_credit_return(order_credit_return),
     .level_credit_return(level_credit_return),
     .order_report_valid(order_report_valid),
+    .order_report_group(order_report_group),
+    .order_report_code(order_report_code),
     .level_report_valid(level_report_valid),
+    .level_report_group(level_report_group),
+    .level_report_code(level_report_code),
     .count_valid(count_valid),
     .count_code(count_code),
     .depth_req_valid(depth_req_valid),
