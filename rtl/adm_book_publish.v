@@ -236,7 +236,31 @@ module adm_book_publish #(
       .rd_data(top_rd_data)
   );
 
-  // Per-side next state: top write, then pick, then event, then enable
+  // Fresh snapshots. A rising enable or a republish restarts a group that is
+  // LIVE once this cycle's event has applied. Both update blocks use it, so it
+  // is worked out here from the event alone.
+  reg [GROUPS-1:0] restart;
+
+  always @* begin : restart_scan
+    integer g;
+    reg [STATE_W-1:0] view;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      view = view_reg[g*STATE_W+:STATE_W];
+      if (event_valid && (event_group == g[GROUP_W-1:0])) begin
+        if (event_kind == `BOOK_EVENT_CLEAR) begin
+          view = `BOOK_STATE_SYNC;
+        end else if (event_kind == `BOOK_EVENT_LIVE) begin
+          view = `BOOK_STATE_LIVE;
+        end else if (event_kind == `BOOK_EVENT_STALE) begin
+          view = `BOOK_STATE_STALE;
+        end
+      end
+      restart[g] = publish_enable[g] && (view == `BOOK_STATE_LIVE) &&
+          (enable_rise[g] || (republish_valid && republish_mask[g]));
+    end
+  end
+
+  // Per-side next state: top write, then pick, then event, then registers
   always @* begin : side_update
     integer g;
     integer e;
@@ -259,7 +283,7 @@ module adm_book_publish #(
         if (event_clear && (event_group == g[GROUP_W-1:0])) begin
           present_next[g*ENTRIES+e] = 1'b0;
         end
-        if (!publish_enable[g]) begin
+        if (restart[g] || !publish_enable[g]) begin
           dirty_next[g*ENTRIES+e] = 1'b0;
         end
       end
@@ -299,10 +323,14 @@ module adm_book_publish #(
         end
       end
 
-      // Event
+      // Event. A clear of a LIVE view takes away the book the engine quotes
+      // from, so it sends a gap. A gap already waiting is kept.
       if (group_event && event_clear) begin
         view_next[g*STATE_W+:STATE_W] = `BOOK_STATE_SYNC;
         snap_active_next[g] = 1'b0;
+        if (view == `BOOK_STATE_LIVE) begin
+          gap_next[g] = 1'b1;
+        end
       end
       if (group_event && event_live) begin
         view_next[g*STATE_W+:STATE_W] = `BOOK_STATE_LIVE;
@@ -321,8 +349,7 @@ module adm_book_publish #(
       if (enable_rise[g] && (view_next[g*STATE_W+:STATE_W] != `BOOK_STATE_LIVE)) begin
         gap_next[g] = 1'b1;
       end
-      if (republish_valid && republish_mask[g] &&
-          (view_next[g*STATE_W+:STATE_W] == `BOOK_STATE_LIVE)) begin
+      if (restart[g]) begin
         snap_active_next[g] = 1'b1;
         snap_entry_next[g*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
       end

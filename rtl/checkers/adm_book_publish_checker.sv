@@ -24,6 +24,7 @@ module adm_book_publish_checker #(
     input logic [`BOOK_TOB_DEST_W-1:0] m_axis_tob_tdest,
     input logic [GROUPS-1:0] publish_enable,
     input logic republish_valid,
+    input logic [GROUPS-1:0] republish_mask,
     input logic seq_write_valid,
     input logic [`BOOK_GROUP_W-1:0] seq_write_group,
     input logic [`BOOK_SEQ_W-1:0] seq_write_value,
@@ -32,6 +33,7 @@ module adm_book_publish_checker #(
     input logic [GROUPS*`BOOK_STATE_W-1:0] view_reg,
     input logic [GROUPS-1:0] gap_reg,
     input logic [GROUPS-1:0] snap_active_reg,
+    input logic [GROUPS*`BOOK_ENTRY_W-1:0] snap_entry_reg,
     input logic [GROUPS-1:0] work_reg,
     input logic pick_fire,
     input logic pick_read,
@@ -64,8 +66,9 @@ module adm_book_publish_checker #(
   logic rst_sampled;
   always_ff @(posedge clk) rst_sampled <= rst;
 
+  // Enables as of the last edge, all clear after reset
   logic [GROUPS-1:0] enable_sampled;
-  always_ff @(posedge clk) enable_sampled <= publish_enable;
+  always_ff @(posedge clk) enable_sampled <= rst ? '0 : publish_enable;
 
   wire head_take = m_axis_tob_tvalid && m_axis_tob_tready && !m_axis_tob_tlast;
   wire tail_take = m_axis_tob_tvalid && m_axis_tob_tready && m_axis_tob_tlast;
@@ -328,6 +331,39 @@ module adm_book_publish_checker #(
   a_disabled_keeps_nothing :
   assert property (((gap_reg | snap_active_reg | work_reg) & ~enable_sampled) == '0);
 
+  // Clears, enables and republishes. The view checked one cycle later is the
+  // one after this cycle's event.
+  logic [GROUPS-1:0] clear_of_live;
+  logic [GROUPS-1:0] gap_kept;
+  logic [GROUPS-1:0] enable_set;
+  logic [GROUPS-1:0] republished;
+  logic [GROUPS-1:0] view_live;
+  logic [GROUPS-1:0] restarted;
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      view_live[g] = view_reg[g*`BOOK_STATE_W+:`BOOK_STATE_W] == `BOOK_STATE_LIVE;
+      clear_of_live[g] = event_valid && (event_kind == `BOOK_EVENT_CLEAR) &&
+          (int'(event_group) == g) && view_live[g] && publish_enable[g];
+      gap_kept[g] = gap_reg[g] && publish_enable[g] &&
+          !(pick_fire && a_gap_reg && (int'(a_group_reg) == g));
+      enable_set[g] = publish_enable[g] && !enable_sampled[g];
+      republished[g] = republish_valid && republish_mask[g] && publish_enable[g];
+      restarted[g] = snap_active_reg[g] && (snap_entry_reg[g*ENTRY_W+:ENTRY_W] == '0) &&
+          (dirty_reg[g*ENTRIES+:ENTRIES] == '0);
+    end
+  end
+
+  a_clear_of_live_sends_gap :
+  assert property (clear_of_live != '0 |=> ($past(clear_of_live) & ~gap_reg) == '0);
+  a_gap_kept_until_sent :
+  assert property (gap_kept != '0 |=> ($past(gap_kept) & ~gap_reg) == '0);
+  a_enable_of_live_snapshots :
+  assert property (enable_set != '0 |=> ($past(enable_set) & view_live & ~restarted) == '0);
+  a_enable_of_other_sends_gap :
+  assert property (enable_set != '0 |=> ($past(enable_set) & ~view_live & ~gap_reg) == '0);
+  a_republish_restarts :
+  assert property (republished != '0 |=> ($past(republished) & view_live & ~restarted) == '0);
+
   // Idle latency, top write to head beat
   wire idle = (work_reg == '0) && (outstanding_reg == '0) && !m_axis_tob_tvalid;
   a_idle_latency :
@@ -362,6 +398,7 @@ bind adm_book_publish adm_book_publish_checker #(
     .m_axis_tob_tdest(m_axis_tob_tdest),
     .publish_enable(publish_enable),
     .republish_valid(republish_valid),
+    .republish_mask(republish_mask),
     .seq_write_valid(seq_write_valid),
     .seq_write_group(seq_write_group),
     .seq_write_value(seq_write_value),
@@ -370,6 +407,7 @@ bind adm_book_publish adm_book_publish_checker #(
     .view_reg(view_reg),
     .gap_reg(gap_reg),
     .snap_active_reg(snap_active_reg),
+    .snap_entry_reg(snap_entry_reg),
     .work_reg(work_reg),
     .pick_fire(pick_fire),
     .pick_read(pick_read),
