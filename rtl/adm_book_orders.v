@@ -530,8 +530,9 @@ module adm_book_orders #(
   end
 
   // Entries: a failed message leaves one NONE entry with the STALE event,
-  // and a message with nothing to do leaves one only to carry its flags
-  wire entry_only = applies && !failed && (ops == 2'd0) && (s2_clear_reg || s2_event_reg);
+  // and an applied message with no level operation leaves one NONE entry,
+  // which the level stage counts in STALE when its group is dead there
+  wire entry_only = applies && !failed && (ops == 2'd0);
   wire [1:0] entries = (s2_depth || s2_notice || failed || entry_only) ? 2'd1 :
       (applies ? ops : 2'd0);
   wire two_entries = applies && !failed && (ops == 2'd2);

@@ -180,6 +180,13 @@ module adm_book_orders_checker #(
   a_drop_is_silent :
   assert property (report_valid && report_code == `BOOK_CODE_STALE |-> !lvl_valid)
   else $error("orders: dropped message made an entry");
+  a_message_has_entry :
+  assert property (message_kind_history[2] && !(report_valid && report_code == `BOOK_CODE_STALE)
+                   |-> lvl_valid)
+  else $error("orders: applied message made no entry");
+  a_none_entry_alone :
+  assert property (lvl_valid && lvl[`BOOK_LVL_OP] == `BOOK_OP_NONE |-> lvl[`BOOK_LVL_LAST])
+  else $error("orders: NONE entry that does not close its message");
 
   // Stash entries carry their group's current epoch, so a clear leaves none
   // of its group behind, and a group holds at least its stash entries

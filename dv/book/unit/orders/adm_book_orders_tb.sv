@@ -59,25 +59,51 @@ module adm_book_orders_tb;
   );
 
   // Hash rows of both banks, typed from the specification's table
-  localparam logic [63:0] HASH0_ROW[0:3] = '{
+  localparam logic [63:0] HASH0_ROW[0:11] = '{
       64'h2c62e4cf599c8001,
       64'h853d4e4af80c5002,
       64'hf070d0f857c5c007,
-      64'h6998836a2a93e00b
+      64'h6998836a2a93e00b,
+      64'h7968d8daccf02013,
+      64'h376a250bafb4803a,
+      64'hf8d37329249b4051,
+      64'hb75ae8fc7656409e,
+      64'hf98700510f8f3136,
+      64'h904b89eba96a928b,
+      64'hf14898ccf78c5610,
+      64'h42421561cde8c898
   };
-  localparam logic [63:0] HASH1_ROW[0:3] = '{
+  localparam logic [63:0] HASH1_ROW[0:11] = '{
       64'h030b18b45aa41001,
       64'haf908b0253faf002,
       64'h6b316134c5fee005,
-      64'he45c00fc47f5700b
+      64'he45c00fc47f5700b,
+      64'h709afbe3ff209011,
+      64'h8da1efd61e0b403d,
+      64'h66c346ade084c064,
+      64'h23dcd3b9db11b0d5,
+      64'h60489f412dc24152,
+      64'h649b1181d599a369,
+      64'h1001635969c8b5ab,
+      64'hdc24b3716a19cc81
   };
 
-  function automatic int bucket_of(input int bank, input logic [63:0] id);
+  // Bucket of a group's ID at a given size: the matrix parity, then group
+  // bit k into index bit bits-1-k
+  function automatic int sized_bucket(input int bank, input logic [63:0] id, input int group,
+                                      input int bits);
     int index = 0;
-    for (int row = 0; row < BUCKET_BITS; row++) begin
+    for (int row = 0; row < bits; row++) begin
       index |= int'(^(id & (bank == 0 ? HASH0_ROW[row] : HASH1_ROW[row]))) << row;
     end
+    for (int k = 0; k < 4 && k < bits; k++) begin
+      index ^= ((group >> k) & 1) << (bits - 1 - k);
+    end
     return index;
+  endfunction
+
+  function automatic int bucket_of(input int bank, input logic [63:0] id, input int group);
+    return sized_bucket(bank, id, group, BUCKET_BITS);
   endfunction
 
   // Model: live orders with their place (0 and 1 the banks, 2 the stash)
@@ -148,6 +174,9 @@ module adm_book_orders_tb;
   int epoch_wraps = 0;
   int scrubs = 0;
   int clears = 0;
+  int plain_marks = 0;
+  int quiet_modifies = 0;
+  int shared_ids = 0;
 
   function automatic logic [LVL_W-1:0] field_mask(input int op, input bit with_state);
     logic [LVL_W-1:0] mask = '0;
@@ -276,6 +305,12 @@ module adm_book_orders_tb;
                   model_place[index] = place;
                   model_bucket[index] = bucket;
                   model_count[group]++;
+                  for (int g = 0; g < GROUPS; g++) begin
+                    if (g != group && find_order(g, id) >= 0) begin
+                      shared_ids++;
+                      break;
+                    end
+                  end
                   op_kind[0] = `BOOK_OP_ADD;
                   op_price[0] = price;
                   op_qty[0] = qty;
@@ -340,8 +375,10 @@ module adm_book_orders_tb;
             model_dead[group] = 1'b1;
             add_entry(m, `BOOK_OP_NONE, 0, 0, clear, 1'b1, `BOOK_STATE_STALE, 1'b1);
           end else if (ops == 0) begin
-            if (clear || event_flag) begin
-              add_entry(m, `BOOK_OP_NONE, 0, 0, clear, event_flag, state, 1'b1);
+            add_entry(m, `BOOK_OP_NONE, 0, 0, clear, event_flag, state, 1'b1);
+            if (!clear && !event_flag) begin
+              if (opcode == `BOOK_OPC_MARK) plain_marks++;
+              else quiet_modifies++;
             end
           end else begin
             for (int k = 0; k < ops; k++) begin
@@ -430,37 +467,44 @@ module adm_book_orders_tb;
   int scrub_next = 0;
   int sweeps_started = 0;
   int sweeps_done = 0;
-  logic [63:0] narrow_pool[48];
+  logic [63:0] narrow_pool[GROUPS][48];
   logic [63:0] wide_pool[64];
-  logic [63:0] pool[64];
+  logic [63:0] pool[GROUPS][64];
   int pool_size;
   int last_start = -10;
   int last_bucket0 = -1;
   int last_bucket1 = -1;
 
   // The pools stay for the whole run, so that IDs come back in later epochs
-  // and a record that outlived its epoch would be found again
+  // and a record that outlived its epoch would be found again. Every group
+  // shares the wide pool, so one ID lives in several groups at once. Each
+  // group has its own narrow pool, chosen through the group's hash so that
+  // every group crowds into buckets 0 and 1 of both banks together.
   task automatic make_pools();
     for (int i = 0; i < 64; i++) begin
       wide_pool[i] = {$urandom, $urandom};
     end
-    for (int i = 0; i < 48; i++) begin
-      logic [63:0] id;
-      do begin
-        id = {$urandom, $urandom};
-      end while (bucket_of(
-          0, id
-      ) > 1 || bucket_of(
-          1, id
-      ) > 1);
-      narrow_pool[i] = id;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < 48; i++) begin
+        logic [63:0] id;
+        do begin
+          id = {$urandom, $urandom};
+        end while (bucket_of(
+            0, id, g
+        ) > 1 || bucket_of(
+            1, id, g
+        ) > 1);
+        narrow_pool[g][i] = id;
+      end
     end
   endtask
 
   task automatic fill_pool(input bit narrow);
     pool_size = narrow ? 48 : 64;
-    for (int i = 0; i < pool_size; i++) begin
-      pool[i] = narrow ? narrow_pool[i] : wide_pool[i];
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < pool_size; i++) begin
+        pool[g][i] = narrow ? narrow_pool[g][i] : wide_pool[i];
+      end
     end
   endtask
 
@@ -515,7 +559,7 @@ module adm_book_orders_tb;
       int opcode;
       int order;
       int next_epoch = (tb_epoch[group] + 1) % EPOCHS;
-      logic [63:0] id = pool[$urandom_range(pool_size-1)];
+      logic [63:0] id = pool[group][$urandom_range(pool_size-1)];
       int price = 100 + $urandom_range(7);
       int qty = 1 + $urandom_range(11);
       bit clear = ($urandom_range(
@@ -531,7 +575,7 @@ module adm_book_orders_tb;
       if (order < 0 && opcode != `BOOK_OPC_MARK && $urandom_range(99) < 95) opcode = `BOOK_OPC_ADD;
       // Mostly an ID that is free in the group
       for (int tries = 0; tries < 8 && find_order(group, id) >= 0; tries++) begin
-        id = pool[$urandom_range(pool_size-1)];
+        id = pool[group][$urandom_range(pool_size-1)];
       end
       if (opcode != `BOOK_OPC_ADD && opcode != `BOOK_OPC_MARK && order >= 0 && $urandom_range(
               99
@@ -562,8 +606,8 @@ module adm_book_orders_tb;
       m[`BOOK_MSG_ID] = id;
       m[`BOOK_MSG_PRICE] = price;
       m[`BOOK_MSG_QTY] = qty[23:0];
-      m[`BOOK_MSG_HASH0] = 12'(bucket_of(0, id));
-      m[`BOOK_MSG_HASH1] = 12'(bucket_of(1, id));
+      m[`BOOK_MSG_HASH0] = 12'(bucket_of(0, id, group));
+      m[`BOOK_MSG_HASH1] = 12'(bucket_of(1, id, group));
       m[`BOOK_MSG_CREDITS] = (opcode == `BOOK_OPC_MODIFY) ? 2'd2 : 2'd1;
       if ($urandom_range(99) < 5) begin
         m[`BOOK_MSG_EVENT] = 1'b1;
@@ -616,8 +660,8 @@ module adm_book_orders_tb;
     m[`BOOK_MSG_ID] = id;
     m[`BOOK_MSG_PRICE] = 100;
     m[`BOOK_MSG_QTY] = 5;
-    m[`BOOK_MSG_HASH0] = 12'(bucket_of(0, id));
-    m[`BOOK_MSG_HASH1] = 12'(bucket_of(1, id));
+    m[`BOOK_MSG_HASH0] = 12'(bucket_of(0, id, group));
+    m[`BOOK_MSG_HASH1] = 12'(bucket_of(1, id, group));
     send(m);
   endtask
 
@@ -638,8 +682,8 @@ module adm_book_orders_tb;
         m[`BOOK_MSG_ID] = wide_pool[i];
         m[`BOOK_MSG_PRICE] = 100 + i;
         m[`BOOK_MSG_QTY] = 1 + i;
-        m[`BOOK_MSG_HASH0] = 12'(bucket_of(0, wide_pool[i]));
-        m[`BOOK_MSG_HASH1] = 12'(bucket_of(1, wide_pool[i]));
+        m[`BOOK_MSG_HASH0] = 12'(bucket_of(0, wide_pool[i], group));
+        m[`BOOK_MSG_HASH1] = 12'(bucket_of(1, wide_pool[i], group));
         send(m);
       end
       if (round == 0) begin
@@ -662,6 +706,13 @@ module adm_book_orders_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("messages=%d", messages));
     void'($urandom(seed));
+
+    // The hash model against the specification's example
+    if (sized_bucket(0, 64'd1, 0, 12) != 'h25d || sized_bucket(0, 64'd1, 1, 12) != 'ha5d) begin
+      $error("orders: hash model misses the specification's example");
+      errors++;
+    end
+
     rst = 1'b1;
     msg_valid = 1'b0;
     msg = '0;
@@ -733,12 +784,15 @@ module adm_book_orders_tb;
         ceiling_full_seen, code_seen[`BOOK_CODE_STALE]);
     $display("orders: stash peak %0d, reprices %0d, same-bucket pairs %0d, epoch wraps %0d",
              stash_peak, reprices, same_bucket_pairs, epoch_wraps);
+    $display("orders: plain marks %0d, quiet modifies %0d, IDs live in two groups %0d",
+             plain_marks, quiet_modifies, shared_ids);
 
     // The run must have reached every case it is meant to check
     if (stash_peak < STASH || table_full_seen == 0 || ceiling_full_seen == 0 ||
         code_seen[`BOOK_CODE_DUPLICATE_ID] == 0 || code_seen[`BOOK_CODE_UNKNOWN_ID] == 0 ||
         code_seen[`BOOK_CODE_OVER_EXECUTE] == 0 || code_seen[`BOOK_CODE_STALE] == 0 ||
-        reprices == 0 || same_bucket_pairs < 100 || epoch_wraps == 0) begin
+        reprices == 0 || same_bucket_pairs < 100 || epoch_wraps == 0 || plain_marks == 0 ||
+        quiet_modifies == 0 || shared_ids == 0) begin
       $error("orders: the run missed a case it must cover");
       errors++;
     end
