@@ -391,9 +391,9 @@ test-book:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --files $(BOOK_RTL_F) $(BOOK_CHECKERS_F) \
 	  $(SIM_RUNNER_ARGS) --build $(BUILD)/test-book $(BOOK_TEST_JOBS)
 
-# The unit benches of the order table and the level stage, plain
+# The unit benches of the order table, the level stage and the ingress, plain
 # SystemVerilog with their own models, each ending on a PASSED line
-BOOK_UNIT_BENCHES := orders levels
+BOOK_UNIT_BENCHES := orders levels ingress
 
 .PHONY: test-book-units
 test-book-units:
