@@ -680,7 +680,7 @@ of an increment applies first, so the counter reads 1.
      - RW
      - 0
      - A write starts a depth read, refused while one is running. Reads
-       bit 0 busy, bit 1 the level exists.
+       bit 0 busy, bit 1 the level exists (0 while busy).
    * - 0x038
      - ``DEPTH_PRICE``
      - RO
