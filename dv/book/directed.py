@@ -2,7 +2,7 @@
 
 from book import beats
 from book.beats import ENTRIES, LIVE, STALE, SYNC
-from book.model import HASH_ROWS, bucket_index
+from book.model import HASH_ROWS, bucket_index, group_mix
 
 # Cycles from a tail to the update it causes, with room for a split and the
 # second operation of a price-changing MODIFY
@@ -13,16 +13,18 @@ PUBLISH_LIMIT = 64
 SILENT_CYCLES = 48
 
 
-def colliding_ids(bucket_bits, bucket0, bucket1, count, rng, avoid=()):
-    """IDs whose bank 0 hash is bucket0 and bank 1 hash is bucket1.
+def colliding_ids(bucket_bits, bucket0, bucket1, count, rng, avoid=(), group=0):
+    """IDs of a group whose bank 0 bucket is bucket0 and bank 1 bucket is
+    bucket1.
 
-    Each index bit is a parity of the ID, so the IDs of one bucket pair are
-    the solutions of 2 x bucket_bits linear equations over GF(2). We reduce
-    the equations and fill the free bits at random, then check every ID with
-    the model's hash."""
+    Each index bit is a parity of the ID, XORed with a group bit in the top
+    four, so the IDs of one bucket pair are the solutions of 2 x bucket_bits
+    linear equations over GF(2). We reduce the equations and fill the free
+    bits at random, then check every ID with the model's hash."""
+    mix = group_mix(group, bucket_bits)
     pivots = []
     for row in range(bucket_bits):
-        for bank, target in ((0, bucket0), (1, bucket1)):
+        for bank, target in ((0, bucket0 ^ mix), (1, bucket1 ^ mix)):
             mask, value = HASH_ROWS[row][bank], (target >> row) & 1
             for bit, pivot_mask, pivot_value in pivots:
                 if mask >> bit & 1:
@@ -47,8 +49,8 @@ def colliding_ids(bucket_bits, bucket0, bucket1, count, rng, avoid=()):
             order_id |= (value ^ parity) << bit
         if order_id == 0 or order_id in seen:
             continue
-        assert bucket_index(order_id, 0, bucket_bits) == bucket0
-        assert bucket_index(order_id, 1, bucket_bits) == bucket1
+        assert bucket_index(order_id, 0, bucket_bits, group) == bucket0
+        assert bucket_index(order_id, 1, bucket_bits, group) == bucket1
         seen.add(order_id)
         found.append(order_id)
     return found

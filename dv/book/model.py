@@ -126,12 +126,20 @@ def entry_of(instr, side):
     return 2 * instr + side
 
 
-def bucket_index(order_id, bank, bucket_bits):
+def bucket_index(order_id, bank, bucket_bits, group):
     index = 0
     for row in range(bucket_bits):
         parity = bin(order_id & HASH_ROWS[row][bank]).count('1') & 1
         index |= parity << row
-    return index
+    return index ^ group_mix(group, bucket_bits)
+
+
+def group_mix(group, bucket_bits):
+    """What the group XORs into a bucket index of either bank."""
+    mix = 0
+    for k in range(4):
+        mix |= ((group >> k) & 1) << (bucket_bits - 1 - k)
+    return mix
 
 
 def better(side, a, b):
@@ -360,6 +368,8 @@ class BookModel:
             if not g.history or serial_after(seq, g.last_event):
                 self._clear(group)
                 g.log.append(('clear',))
+                if g.state == LIVE and self.enabled(group):
+                    g.log.append(('gap',))
                 g.state = LIVE if snap_end else SYNC
                 return self._apply(group, head, tail, snap_end)
             self._count(group, DUPLICATES)
@@ -483,8 +493,8 @@ class BookModel:
             g.last_error = (f'group {group} holds {g.order_count} orders, '
                             f'ceiling {g.order_ceiling}')
             return None
-        bucket0 = bucket_index(order_id, 0, self.bucket_bits)
-        bucket1 = bucket_index(order_id, 1, self.bucket_bits)
+        bucket0 = bucket_index(order_id, 0, self.bucket_bits, group)
+        bucket1 = bucket_index(order_id, 1, self.bucket_bits, group)
         count0 = self.occupancy[0][bucket0]
         count1 = self.occupancy[1][bucket1]
         bank, bucket = (0, bucket0) if count0 <= count1 else (1, bucket1)
@@ -664,6 +674,9 @@ class BookModel:
         return sum(1 << group for group in range(self.groups)
                    if self.group[group].state == STALE)
 
+    def enabled(self, group):
+        return bool((self.publish_enable >> group) & 1)
+
     def messages(self, group):
         return self.group[group].messages
 
@@ -678,7 +691,13 @@ class BookModel:
         left out when it changed none. After ('clear',) every book side
         of the group counts as (0, 0), so the values that follow are
         relative to the empty book. A message that finds an order or level
-        error logs ('stale',) and no values, and never ('live',)."""
+        error logs ('stale',) and no values, and never ('live',).
+
+        Two events name an update that the publisher owes on top of what
+        the state changes imply: ('gap',) follows the ('clear',) of a group
+        that was LIVE with its publish enable set, and ('snapshot',)
+        follows the ('enable',) of a LIVE group. ('republish',) is logged
+        for every group named in the write, whatever its state."""
         log = self.group[group].log
         self.group[group].log = []
         return log
@@ -753,6 +772,8 @@ class BookModel:
                 now = (value >> group) & 1
                 if now and not was:
                     self.group[group].log.append(('enable',))
+                    if self.group[group].state == LIVE:
+                        self.group[group].log.append(('snapshot',))
                 elif was and not now:
                     self.group[group].log.append(('disable',))
             self.publish_enable = value

@@ -96,9 +96,12 @@ class GroupTrack:
         point = Point(kind, edge, data, view, enabled, values, changed)
         self.points.append(point)
 
+        live_enabled = view == LIVE and enabled
         for entry in changed:
             self.changes[entry].append(position)
-        if kind in ("clear", "live", "stale", "disable"):
+        if kind in ("clear", "live", "stale", "disable", "snapshot"):
+            self.dirty_clears.append(position)
+        if kind == "republish" and live_enabled:
             self.dirty_clears.append(position)
         if kind in ("clear", "stale", "disable"):
             self.kills.append(position)
@@ -108,9 +111,11 @@ class GroupTrack:
             self.gap_triggers.append(position)
         if kind == "enable" and not last.enabled and view != LIVE:
             self.gap_triggers.append(position)
+        if kind == "gap" and enabled:
+            self.gap_triggers.append(position)
         if kind == "live" and enabled:
             self.snap_triggers.append(position)
-        if kind == "republish" and view == LIVE and enabled:
+        if kind in ("republish", "snapshot") and live_enabled:
             self.snap_triggers.append(position)
         if kind == "out_seq":
             self.out_seqs.append(position)
@@ -146,6 +151,11 @@ class GroupTrack:
         """A trigger in (done, p] that no kill has cancelled since."""
         trigger = self._last_at_or_before(triggers, p)
         return trigger > done and not self._any_in(kills, trigger, p)
+
+    def gap_owed(self, p):
+        """A gap trigger after every position the last gap update fits, so
+        the publisher must send a gap update before anything else."""
+        return self.pending(self.gap_triggers, self.gap_done.hi, p, self.disables)
 
     def owed(self, entry):
         changed = self._last_at_or_before(self.changes[entry], self.end)
@@ -258,7 +268,8 @@ class Scoreboard:
         def test(p):
             if snapshot is not None and not track._any_in(track.kills, snapshot.hi, p):
                 return False
-            return self._live_value(track, update, p) and track.dirty(update.entry, p)
+            return (self._live_value(track, update, p) and track.dirty(update.entry, p)
+                    and not track.gap_owed(p))
 
         pick = self._fit(track, test)
         if pick is not None:
@@ -272,7 +283,8 @@ class Scoreboard:
         if entry == 0:
             def test(p):
                 return (self._live_value(track, update, p)
-                        and track.pending(track.snap_triggers, track.snap_started.lo, p, track.kills))
+                        and track.pending(track.snap_triggers, track.snap_started.lo, p, track.kills)
+                        and not track.gap_owed(p))
 
             pick = self._fit(track, test)
             if pick is not None:
@@ -305,14 +317,14 @@ class Scoreboard:
                  f" (or + 2 for a gap update)"]
         if track.snapshot is not None:
             lines.append(f"  a snapshot is in progress, entry {track.snapshot.next} due")
-        lines.append(f"  log since then (entry {update.entry} value, dirty):")
+        lines.append(f"  log since then (entry {update.entry} value, dirty, gap update owed):")
         shown = list(self._positions(track))
         if len(shown) > 24:
             shown = shown[:4] + shown[-20:]
         for p in shown:
             point = track.points[p]
             lines.append(f"    {p}: {point}, entry value {point.values[update.entry]}, "
-                         f"dirty {track.dirty(update.entry, p)}")
+                         f"dirty {track.dirty(update.entry, p)}, gap owed {track.gap_owed(p)}")
         return "\n".join(lines)
 
     # Final check
@@ -327,8 +339,7 @@ class Scoreboard:
             if not last.enabled:
                 continue
             last_kill = track.kills[-1] if track.kills else 0
-            if last.view == STALE and track.pending(track.gap_triggers, track.gap_done.hi, track.end,
-                                                    track.disables):
+            if track.gap_owed(track.end):
                 faults.append(f"group {group}: gap update owed since edge "
                               f"{track.points[track.gap_triggers[-1]].edge} never sent")
             if last.view != LIVE:

@@ -256,6 +256,114 @@ def test_publish_enable_republish_and_out_seq_log():
     assert greg(model, 2, G_OUT_SEQ) == 0
 
 
+def test_republish_names_only_existing_groups():
+    model = BookModel(groups=4)
+    assert model.write_reg(REPUBLISH, 0x1F2)
+    assert model.take_log(1) == [('republish',)]
+    assert [model.take_log(group) for group in (0, 2, 3)] == [[], [], []]
+
+
+# Publisher log of clears, enables and republish
+
+
+def enabled_feed(groups=4, enable=0xF, live=()):
+    model = BookModel(groups=groups)
+    feed = Feed(model)
+    assert model.write_reg(PUBLISH_ENABLE, enable)
+    for group in live:
+        assert feed.snapshot(group=group) == 'applied'
+    for group in range(groups):
+        model.take_log(group)
+    return model, feed
+
+
+def test_clear_of_a_live_enabled_group_logs_a_gap():
+    model, feed = enabled_feed(live=(0,))
+    assert feed.add(1, 100, 5) == 'applied'
+    assert model.take_log(0) == [('values', {0: (100, 5)})]
+
+    # Start alone: LIVE to SYNC, gap owed, the new book from empty
+    assert feed.snapshot(end=False, opcode=ADD, order_id=2, price=101,
+                         qty=3) == 'applied'
+    assert model.state(0) == SYNC
+    assert model.take_log(0) == [('clear',), ('gap',),
+                                 ('values', {0: (101, 3)})]
+
+    # A clear in SYNC sends nothing
+    assert feed.snapshot() == 'applied'
+    assert model.take_log(0) == [('clear',), ('live',)]
+
+    # Start and end in one message from LIVE: gap, then LIVE again
+    assert feed.snapshot() == 'applied'
+    assert model.take_log(0) == [('clear',), ('gap',), ('live',)]
+    assert model.state(0) == LIVE
+
+
+def test_clear_without_a_gap():
+    # Group 1 LIVE but disabled, group 2 STALE after a gap
+    model, feed = enabled_feed(enable=0b0101, live=(1, 2))
+    assert feed.snapshot(group=1) == 'applied'
+    assert model.take_log(1) == [('clear',), ('live',)]
+
+    assert feed.send(MARK, group=2, seq=9) == 'gap'
+    assert model.take_log(2) == [('stale',)]
+    assert feed.snapshot(group=2) == 'applied'
+    assert model.take_log(2) == [('clear',), ('live',)]
+
+    # STALE from no history
+    assert feed.snapshot(group=3) == 'applied'
+    assert model.take_log(3) == [('clear',), ('live',)]
+
+
+def test_clear_after_an_error_sends_no_second_gap():
+    model, feed = enabled_feed(live=(0,))
+    assert feed.delete(7) == 'unknown_id'
+    assert model.take_log(0) == [('stale',)]
+    assert feed.snapshot() == 'applied'
+    assert model.take_log(0) == [('clear',), ('live',)]
+
+
+def test_enable_of_a_live_group_logs_a_snapshot():
+    model, feed = enabled_feed(enable=0, live=(0, 1))
+    assert feed.send(MARK, group=1, seq=9) == 'gap'
+    assert feed.snapshot(group=2, end=False) == 'applied'
+    model.take_log(1)
+    model.take_log(2)
+    assert [model.state(group) for group in range(4)] == \
+        [LIVE, STALE, SYNC, STALE]
+
+    # Bits 4 and up are ignored
+    assert model.write_reg(PUBLISH_ENABLE, 0xFFFFFFFF)
+    assert reg(model, PUBLISH_ENABLE) == 0xF
+    assert model.take_log(0) == [('enable',), ('snapshot',)]
+    assert model.take_log(1) == [('enable',)]
+    assert model.take_log(2) == [('enable',)]
+    assert model.take_log(3) == [('enable',)]
+
+    # Only a change from 0 to 1 is a set
+    assert model.write_reg(PUBLISH_ENABLE, 0xF)
+    assert [model.take_log(group) for group in range(4)] == [[]] * 4
+    assert model.write_reg(PUBLISH_ENABLE, 0xE)
+    assert model.write_reg(PUBLISH_ENABLE, 0x1F)
+    assert model.take_log(0) == [('disable',), ('enable',), ('snapshot',)]
+    assert model.write_reg(PUBLISH_ENABLE, 0x10)
+    assert reg(model, PUBLISH_ENABLE) == 0
+    assert model.take_log(0) == [('disable',)]
+
+
+def test_builder_reset_then_snapshot_before_the_enable():
+    model, feed = enabled_feed(enable=0)
+    assert feed.snapshot(group=2, seq=50, opcode=ADD, order_id=1, price=99,
+                         qty=4) == 'applied'
+    assert model.take_log(2) == [('clear',), ('values', {0: (99, 4)}),
+                                 ('live',)]
+    assert model.write_reg(group_register(2, G_OUT_SEQ), 0x1233)
+    assert model.write_reg(PUBLISH_ENABLE, 0xF)
+    assert model.take_log(2) == [('out_seq', 0x1233), ('enable',),
+                                 ('snapshot',)]
+    assert model.take_log(0) == [('enable',)]
+
+
 # Framing and validation
 
 
@@ -665,35 +773,94 @@ def parity(value):
     return bin(value).count('1') & 1
 
 
-def hand_bucket(order_id, bank, bits):
-    return sum(parity(order_id & HASH_ROWS[row][bank]) << row
-               for row in range(bits))
+def hand_bucket(order_id, bank, bits, group=0):
+    index = sum(parity(order_id & HASH_ROWS[row][bank]) << row
+                for row in range(bits))
+    reversed_group = int(f'{group:04b}'[::-1], 2)
+    return index ^ (reversed_group << (bits - 4))
 
 
 def test_hash_of_id_one():
     # Bit 0 of rows 0 to 11 of each bank
     assert hand_bucket(1, 0, 12) == 0x25D
     assert hand_bucket(1, 1, 12) == 0xEBD
-    assert bucket_index(1, 0, 12) == 0x25D
-    assert bucket_index(1, 1, 12) == 0xEBD
-    assert bucket_index(1, 0, 4) == 0xD
-    assert bucket_index(1, 1, 4) == 0xD
+    assert bucket_index(1, 0, 12, 0) == 0x25D
+    assert bucket_index(1, 1, 12, 0) == 0xEBD
+    assert bucket_index(1, 0, 4, 0) == 0xD
+    assert bucket_index(1, 1, 4, 0) == 0xD
+
+
+def test_hash_mixes_in_the_group():
+    # Group bit k flips index bit BUCKET_BITS-1-k of both banks
+    assert bucket_index(1, 0, 12, 1) == 0xA5D
+    assert bucket_index(1, 1, 12, 1) == 0x6BD
+    assert bucket_index(1, 0, 12, 2) == 0x65D
+    assert bucket_index(1, 0, 12, 5) == 0x85D
+    assert bucket_index(1, 0, 12, 8) == 0x35D
+    assert bucket_index(1, 0, 12, 15) == 0xD5D
+    assert bucket_index(1, 1, 12, 15) == 0x1BD
+    assert bucket_index(1, 0, 4, 1) == 0x5
+    assert bucket_index(1, 1, 4, 15) == 0x2
+    for group in range(16):
+        for bank in (0, 1):
+            for bits in (4, 9, 12):
+                assert bucket_index(0x1234, bank, bits, group) == \
+                    hand_bucket(0x1234, bank, bits, group)
+
+    # ID 1 of every group takes its own bucket in each bank
+    for bank in (0, 1):
+        assert len({bucket_index(1, bank, 12, group)
+                    for group in range(16)}) == 16
+
+
+def test_group_places_its_order_in_its_own_bucket():
+    model, feed = live_feed(live=(0, 1))
+    assert feed.add(1, 100, 5, group=0) == 'applied'
+    assert feed.add(1, 100, 5, group=1) == 'applied'
+    assert model.order(0, 1).place == ('bank', 0, 0x25D)
+    assert model.order(1, 1).place == ('bank', 0, 0xA5D)
+    assert model.bucket_count(0, 0x25D) == 1
+    assert model.bucket_count(0, 0xA5D) == 1
 
 
 @pytest.mark.parametrize('bits', [4, 12])
-def test_aligned_runs_fill_every_bucket_once(bits):
+@pytest.mark.parametrize('group', [0, 9])
+def test_aligned_runs_fill_every_bucket_once(bits, group):
     base = 0xFEDCBA9876543210 & ~((1 << bits) - 1)
     for bank in (0, 1):
-        buckets = {bucket_index(base + i, bank, bits)
+        buckets = {bucket_index(base + i, bank, bits, group)
                    for i in range(1 << bits)}
         assert len(buckets) == 1 << bits
 
 
+def test_sixteen_groups_numbered_from_one_fill_the_table():
+    # Every group numbers its 1,024 orders 1 to 1,024. Each group's IDs
+    # take distinct buckets of bank 0 and the group bits set them apart,
+    # so the 16,384 orders need no stash.
+    model, feed = live_feed(live=range(16))
+    for order_id in range(1, 1025):
+        for group in range(16):
+            outcome = feed.add(order_id, 100 + (order_id & 1), 5, group=group)
+            assert outcome == 'applied', (group, order_id, outcome)
+    assert sum(model.order_count(group) for group in range(16)) == 16384
+    assert all(model.order_count(group) == 1024 for group in range(16))
+    assert model.stash_count() == 0
+    assert model.counter(0, ORDER_FULL) == 0
+    assert reg(model, STICKY) == 0
+    assert model.order(0, 1).place == ('bank', 0, 0x25D)
+    assert model.order(1, 1).place == ('bank', 0, 0xA5D)
+    occupied = sum(model.bucket_count(bank, bucket)
+                   for bank in (0, 1) for bucket in range(4096))
+    assert occupied == 16384
+    assert max(model.bucket_count(bank, bucket)
+               for bank in (0, 1) for bucket in range(4096)) <= 4
+
+
 def colliding_ids(count, bits=4, target=1):
-    """IDs whose buckets in both banks equal those of the target. The
-    hash is a parity matrix, so colliding IDs are not obvious by eye. At
-    4 bucket bits about one ID in 256 shares both buckets, so a search of
-    a few thousand IDs finds enough."""
+    """IDs whose buckets in both banks equal those of the target in group
+    0. The hash is a parity matrix, so colliding IDs are not obvious by
+    eye. At 4 bucket bits about one ID in 256 shares both buckets, so a
+    search of a few thousand IDs finds enough."""
     want = (hand_bucket(target, 0, bits), hand_bucket(target, 1, bits))
     found = []
     candidate = 0x1000
@@ -747,16 +914,18 @@ def test_removal_frees_at_once_and_records_never_move():
     assert model.order(0, ids[8]).place == ('stash',)
     assert model.stash_count() == 1
 
-    # Another group's ADD of the same ID shares its buckets
+    # Group 1 flips index bit 3, so its ADD of the same ID goes to the
+    # empty bucket 0xD ^ 0x8 of bank 0
     assert feed.add(ids[0], 100, 1, group=1) == 'applied'
-    assert model.order(1, ids[0]).place == ('stash',)
-    assert model.stash_count() == 2
+    assert model.order(1, ids[0]).place == ('bank', 0, bucket ^ 0x8)
+    assert model.stash_count() == 1
 
     # A snapshot start frees every place of its group at once
     feed.snapshot()
     assert model.bucket_count(0, bucket) == 0
     assert model.bucket_count(1, bucket) == 0
-    assert model.stash_count() == 1
+    assert model.bucket_count(0, bucket ^ 0x8) == 1
+    assert model.stash_count() == 0
     feed.add(ids[1], 100, 1)
     assert model.order(0, ids[1]).place == ('bank', 0, bucket)
 
@@ -982,6 +1151,22 @@ def test_reprice_below_the_best_changes_nothing_published():
 # Late errors without the window
 
 
+def test_messages_after_a_level_error_count_as_stale():
+    model, feed = live_feed()
+    assert model.write_reg(group_register(0, G_LEAF_CEILING), 1)
+    feed.add(1, 100, 5)
+    assert feed.add(2, 101, 5, instr=3) == 'level_full'
+    model.take_log(0)
+
+    # A MARK and a MODIFY to the same price and quantity change no level
+    assert feed.send(MARK) == 'stale'
+    assert feed.modify(1, 100, 5) == 'stale'
+    assert model.counter(0, STALE_DROPS) == 2
+    assert model.counter(0, LEVEL_FULL) == 1
+    assert model.order(0, 1).qty == 5
+    assert model.take_log(0) == []
+
+
 def test_error_takes_effect_at_its_message():
     model, feed = live_feed()
     feed.add(1, 100, 5, seq=2)
@@ -1040,3 +1225,128 @@ def test_reset_forgets_everything():
     # No history, so any snapshot start is new and ID 1 is free
     assert feed.snapshot(seq=0, end=False, opcode=ADD, order_id=1,
                          price=7, qty=1) == 'applied'
+
+
+# Scoreboard placing updates in the model's log
+
+
+class Link:
+    """The model's log going to a scoreboard, and updates made by hand
+    with the sequence the publisher would give them."""
+
+    def __init__(self, groups=2, enable=0x3, live=(0,)):
+        from book.scoreboard import Scoreboard
+        self.model, self.feed = enabled_feed(groups=groups, enable=0)
+        self.board = Scoreboard(groups)
+        self.seq = [0] * groups
+        self.edge = 0
+        assert self.model.write_reg(PUBLISH_ENABLE, enable)
+        self.sync()
+        for group in range(groups):
+            if enable >> group & 1:
+                assert self.gap(group) == 'gap'
+        for group in live:
+            assert self.feed.snapshot(group=group) == 'applied'
+        self.sync()
+        for group in live:
+            if enable >> group & 1:
+                self.snapshot(group)
+
+    def sync(self):
+        self.edge += 1
+        for group in range(self.model.groups):
+            events = self.model.take_log(group)
+            tops = [self.model.top(group, entry) for entry in range(42)]
+            self.board.record(group, events, self.edge, tops)
+
+    def update(self, group, entry, value, snapshot=False, step=1):
+        from book.beats import Update
+        self.edge += 1
+        self.seq[group] += step
+        update = Update(group, entry, value[0], value[1], snapshot,
+                        snapshot and entry == 0, snapshot and entry == 41,
+                        self.seq[group], self.edge)
+        return self.board.observe(update)
+
+    def gap(self, group):
+        return self.update(group, 0, (0, 0), step=2)
+
+    def snapshot(self, group):
+        for entry in range(42):
+            kind = self.update(group, entry, self.model.top(group, entry),
+                               snapshot=True)
+            assert kind == 'snapshot'
+
+    def final(self):
+        return self.board.final(self.model)
+
+
+def test_scoreboard_gap_before_the_snapshot_after_a_clear():
+    link = Link()
+    link.feed.add(1, 100, 5)
+    link.sync()
+    assert link.update(0, 0, (100, 5)) == 'change'
+    link.feed.snapshot(opcode=ADD, order_id=2, price=90, qty=1)
+    link.sync()
+    assert link.gap(0) == 'gap'
+    link.snapshot(0)
+    assert link.final() == []
+
+
+def test_scoreboard_refuses_a_gap_after_the_snapshot():
+    from book.scoreboard import Mismatch
+    link = Link()
+    link.feed.snapshot(opcode=ADD, order_id=2, price=90, qty=1)
+    link.sync()
+    with pytest.raises(Mismatch, match='fits no state'):
+        link.update(0, 0, (90, 1), snapshot=True)
+
+
+def test_scoreboard_owes_the_gap_of_a_clear():
+    link = Link()
+    link.feed.snapshot(end=False)
+    link.sync()
+    assert link.final() == [
+        f'group 0: gap update owed since edge {link.edge} never sent']
+    assert link.gap(0) == 'gap'
+    assert link.final() == []
+
+
+def test_scoreboard_keeps_a_gap_through_a_later_clear():
+    link = Link()
+    link.feed.send(MARK, seq=9)
+    link.sync()
+    link.feed.snapshot(end=False)
+    link.sync()
+    assert link.gap(0) == 'gap'
+
+    # Clears from LIVE twice before anything is sent owe one gap update
+    link.feed.snapshot()
+    link.feed.snapshot()
+    link.sync()
+    assert link.gap(0) == 'gap'
+    link.snapshot(0)
+    assert link.final() == []
+
+
+def test_scoreboard_owes_the_snapshot_of_an_enable():
+    link = Link(enable=0)
+    assert link.model.write_reg(PUBLISH_ENABLE, 1)
+    link.sync()
+    assert link.final() == [
+        f'group 0: no complete snapshot after the snapshot at edge {link.edge}']
+    link.snapshot(0)
+    assert link.final() == []
+
+
+def test_scoreboard_republish_clears_dirty_bits():
+    from book.scoreboard import Mismatch
+    link = Link()
+    link.feed.add(1, 100, 5)
+    link.sync()
+    assert link.model.write_reg(REPUBLISH, 1)
+    link.sync()
+    link.snapshot(0)
+    assert link.final() == []
+    with pytest.raises(Mismatch, match='fits no state'):
+        link.update(0, 0, (100, 5))

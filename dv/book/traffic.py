@@ -40,9 +40,11 @@ def bucket_rows(banks, bucket_bits):
     return [HASH_ROWS[row][bank] for bank in banks for row in range(bucket_bits)]
 
 
-def bucket_family(rng, base, banks, count, bucket_bits):
-    """count distinct IDs, base first, with the bucket of base in every bank
-    of banks. The hash is linear, so base XOR a kernel vector keeps it."""
+def bucket_family(rng, base, banks, count, bucket_bits, group=0):
+    """count distinct IDs, base first, that share the bucket of base in
+    every bank of banks when sent in the given group. The hash is linear
+    in the ID, so base XOR a kernel vector keeps it. The group moves every
+    member alike, so a family shares its buckets only within one group."""
     basis = kernel_basis(bucket_rows(banks, bucket_bits))
     family = [base]
     while len(family) < count:
@@ -52,8 +54,8 @@ def bucket_family(rng, base, banks, count, bucket_bits):
         if offset and base ^ offset not in family:
             family.append(base ^ offset)
     for bank in banks:
-        want = bucket_index(base, bank, bucket_bits)
-        assert all(bucket_index(member, bank, bucket_bits) == want for member in family)
+        want = bucket_index(base, bank, bucket_bits, group)
+        assert all(bucket_index(member, bank, bucket_bits, group) == want for member in family)
     return family
 
 
