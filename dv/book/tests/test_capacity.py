@@ -380,3 +380,55 @@ async def test_leaf_ceiling(dut):
     await settle(env, groups=[0, 1, 2], sides=sides_of((0, 1, 2), range(16)))
     await check_state(env, 0, LIVE)
     env.finish()
+
+
+@cocotb.test(timeout_time=cycles(400000), timeout_unit="ns")
+async def test_fill_groups_numbered_alike(dut):
+    """Every one of the 16 groups numbers its 1,024 orders from 1. The
+    group bits of the hash keep the groups apart, so the 16,384 orders need
+    no stash and no ADD fails. Then replacements of the same IDs and a
+    DELETE of every order of two groups."""
+    env = await open_env(dut, seed=108)
+    assert env.groups == 16 and env.bucket_bits == 12, \
+        f"the case needs 16 groups at BUCKET_BITS 12, not {env.groups} at {env.bucket_bits}"
+    rng = random.Random(108)
+    per_group = CAPACITY // env.groups
+    for group in range(env.groups):
+        await live_group(env, group)
+
+    started = time.time()
+    first_edge = env.edge
+    messages = []
+    for order_id in range(1, per_group + 1):
+        for group in range(env.groups):
+            side = rng.randrange(2)
+            price = (1000 - rng.randrange(8)) if side == BID else (1010 + rng.randrange(8))
+            messages.append(env.add(group, 0, side, price, rng.randrange(1, 500), order_id=order_id))
+    await all_applied(messages)
+    env.log.info("%d ADDs accepted in %d cycles, %.0f s of wall time", len(messages), env.edge - first_edge,
+                 time.time() - started)
+    assert env.model.stash_count() == 0, f"the model puts {env.model.stash_count()} records in the stash"
+    assert all(env.model.order_count(group) == per_group for group in range(env.groups))
+
+    # The same IDs leave and come back, the ADD in the slot after the DELETE
+    replacements = []
+    for _ in range(512):
+        group, order_id = rng.randrange(env.groups), rng.randrange(1, per_group + 1)
+        order = env.model.order(group, order_id)
+        if order is None:
+            continue
+        replacements.append(env.delete(group, order_id, instr=order.instr, side=order.side))
+        replacements.append(env.add(group, order.instr, order.side, order.price, rng.randrange(1, 500),
+                                    order_id=order_id))
+    await all_applied(replacements)
+    await settle(env, depth=True, sides=sides_of((0, 1, 14, 15), range(2)))
+
+    removals = []
+    for group in (0, 9):
+        for order_id in range(1, per_group + 1):
+            order = env.model.order(group, order_id)
+            removals.append(env.delete(group, order_id, instr=order.instr, side=order.side))
+    await all_applied(removals)
+    assert env.model.order_count(0) == 0 and env.model.order_count(9) == 0
+    await settle(env, depth=True, sides=sides_of((0, 9, 10), range(2)))
+    env.finish()

@@ -96,3 +96,66 @@ async def test_builder_into_engine(dut):
 
     env.log.info("stimulus: %s", dict(sorted(traffic.counts.items())))
     env.finish()
+
+
+@cocotb.test(timeout_time=cycles(100000), timeout_unit="ns")
+async def test_builder_reset_snapshot_before_enable(dut):
+    """A reset of the builder alone, after which the feed rebuilds half the
+    groups before software writes PUBLISH_ENABLE. Those groups send their
+    snapshots on the enable and the engine quotes from the builder's book.
+    The others send gap updates, and their own snapshots bring them back."""
+    from model.engine import LIVE as LIVE_ENGINE
+
+    rng = random.Random(4413)
+    env = BookEngineEnv(dut, seed=4413)
+    await env.start()
+    groups = list(range(env.groups))
+    every = (1 << env.groups) - 1
+    await env.write_reg(beats.PUBLISH_ENABLE, every)
+    traffic = Traffic(env, rng, groups, error_rate=0.0, snapshot_rate=0.0, max_orders=60, idle=0.3)
+    task = cocotb.start_soon(traffic.run(PHASE_CYCLES))
+    await task
+    live = await settle(env, traffic, task, "traffic")
+    assert len(live) == len(groups), f"only groups {live} LIVE before the reset"
+
+    # Builder reset with the feed quiet, then its steps for software
+    traffic.pause_recovery = True
+    await env.reset(cycles=4)
+    mark = env.edge
+    for group in groups:
+        expected = await env.engine_read(engine_group_reg(group, EXPECTED))
+        await env.write_reg(beats.group_reg(group, beats.G_OUT_SEQ), (expected - 1) & beats.MASK32)
+
+    # Half the groups rebuilt by the feed before the enable
+    early = groups[::2]
+    late = groups[1::2]
+    for group in early:
+        traffic.snapshot(group)
+    await snapshots_done(env, traffic)
+    await env.quiesce_both()
+    assert [env.model.state(group) for group in early] == [beats.LIVE] * len(early)
+    assert not [update for _, update in env.updates if update.edge > mark], "updates before the enable"
+
+    await env.write_reg(beats.PUBLISH_ENABLE, every)
+    await env.quiesce_both()
+    await env.check_all(depth=False)
+    await env.check_engine()
+    for group in groups:
+        first = next(((kind, update) for kind, update in env.updates
+                      if update.group == group and update.edge > mark), None)
+        want = "snapshot" if group in early else "gap"
+        assert first is not None and first[0] == want, \
+            f"group {group}: first update after the enable {first}, a {want} expected"
+        if group in late:
+            assert env.engine_model.state(group) != LIVE_ENGINE, f"group {group} LIVE in the engine"
+
+    # The rest recover by their own snapshots
+    for group in late:
+        traffic.snapshot(group)
+    traffic.pause_recovery = False
+    await snapshots_done(env, traffic)
+    task = cocotb.start_soon(traffic.run(PHASE_CYCLES))
+    await task
+    live = await settle(env, traffic, task, "after the recovery")
+    assert len(live) == len(groups), f"only groups {live} LIVE after the recovery"
+    env.finish()

@@ -357,3 +357,63 @@ async def test_latency(dut):
     await env.check_all(depth=False)
     assert worst <= LATENCY_LIMIT, f"latency {worst} cycles, the limit is {LATENCY_LIMIT}"
     env.finish()
+
+
+LEAF_LEVELS = 16
+
+
+@cocotb.test(timeout_time=cycles(80000), timeout_unit="ns")
+async def test_throughput_full_leaves(dut):
+    """Twelve book sides built best first to 16 levels, each a full leaf,
+    then ADDs at their existing prices and quantity-only MODIFYs back to
+    back, round robin over the sides. None needs a new leaf, so one message
+    every two cycles must hold."""
+    rng = random.Random(17)
+    env = await open_env(dut, seed=17)
+    orders = Orders(env)
+    groups = list(range(min(4, env.groups)))
+    entries = [3, 10, 25]
+    sides = [(group, entry) for entry in entries for group in groups]
+    order_id = await start_books(env, orders, rng, groups, entries, levels=LEAF_LEVELS)
+    for group, entry in sides:
+        leaves = env.model.leaves(group, entry)
+        assert len(leaves) == 1 and len(leaves[0]) == LEAF_LEVELS, \
+            f"group {group} entry {entry}: leaves of {[len(leaf) for leaf in leaves]} levels"
+
+    stream = []
+    counts = Counter()
+    for index in range(1200):
+        group, entry = sides[index % len(sides)]
+        if index // len(sides) % 2 == 0:
+            order_id += 1
+            price = level_price(group, entry, rng.randrange(LEAF_LEVELS))
+            stream.append(orders.add(group, entry, price, rng.randint(1, 300), order_id))
+            counts["ADD"] += 1
+        else:
+            target = rng.choice(orders.on_side(group, entry))
+            price, qty = orders.live[(group, target)][1:]
+            new_qty = rng.randint(1, 400)
+            if new_qty == qty:
+                new_qty += 1
+            stream.append(orders.modify(group, target, price, new_qty))
+            counts["MODIFY"] += 1
+    await stream[-1].wait()
+
+    messages, span = rate(stream)
+    measured = messages / span
+    env.log.info("full leaves: %d messages in %d cycles, %.3f messages per cycle (target %.3f), longest tail "
+                 "spacing %d cycles, mix %s", messages, span, measured, 1 / MESSAGE_CYCLES,
+                 longest_spacing(stream), dict(counts))
+    for group, entry in sides:
+        leaves = env.model.leaves(group, entry)
+        assert len(leaves) == 1 and len(leaves[0]) == LEAF_LEVELS, "the stream changed the leaves"
+    await env.quiesce()
+    await env.check_all(depth=True, sides=sides[:3])
+    if span > MESSAGE_CYCLES * messages:
+        shown, count = slow_messages(stream, [1] * len(stream), MESSAGE_CYCLES)
+        env.log.info("%d messages later than two cycles after the one before, first ones:\n  %s", count,
+                     "\n  ".join(shown))
+    assert span <= MESSAGE_CYCLES * messages, (
+        f"throughput {measured:.3f} messages per cycle on full leaves, the target is one every "
+        f"{MESSAGE_CYCLES} cycles")
+    env.finish()
