@@ -352,10 +352,13 @@ book_size_args = $(call sim_param,GROUPS,$(word 1,$(call book_size,$(1)))) \
 
 # The capacity fill needs the product's order table, and a small leaf pool
 # keeps the leaf limits short. The snapshot module's sweep of 512 slots is
-# the shortest that a run of 64 snapshot starts outruns.
+# the shortest that a run of 64 snapshot starts outruns. The review module
+# makes about a hundred snapshot starts of one group, so its short sweep
+# keeps them clear of the epoch wait that its race test must not meet.
 BOOK_SIZE.test_capacity := 16 12 6
 BOOK_SIZE.test_deep := 4 10 8
 BOOK_SIZE.test_review := 4 8 6
+BOOK_SIZE.test_review_fixes := 16 6 10
 BOOK_SIZE.test_snapshots := 4 9 6
 
 BOOK_SEED_DEFAULT := 3001
@@ -367,6 +370,7 @@ BOOK_SEED.test_random := 3041
 BOOK_SEED.test_registers := 3049
 BOOK_SEED.test_reset := 3061
 BOOK_SEED.test_review := 3067
+BOOK_SEED.test_review_fixes := 3083
 BOOK_SEED.test_snapshots := 3079
 book_seed = $(or $(BOOK_SEED.$(1)),$(BOOK_SEED_DEFAULT))
 

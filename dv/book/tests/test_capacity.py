@@ -128,8 +128,10 @@ async def test_two_buckets_and_stash(dut):
     buckets = 1 << env.bucket_bits
     bucket0, bucket1 = rng.randrange(buckets), rng.randrange(buckets)
     ids = colliding_ids(env.bucket_bits, bucket0, bucket1, 32, rng)
-    env.log.info("bucket %d of bank 0 and bucket %d of bank 1, IDs %s ...", bucket0, bucket1,
-                 ", ".join(f"{order_id:#x}" for order_id in ids[:3]))
+    ids1 = colliding_ids(env.bucket_bits, bucket0, bucket1, 2, rng, group=1)
+    env.log.info("bucket %d of bank 0 and bucket %d of bank 1, IDs %s ..., in group 1 %s", bucket0, bucket1,
+                 ", ".join(f"{order_id:#x}" for order_id in ids[:3]),
+                 ", ".join(f"{order_id:#x}" for order_id in ids1))
     for group in range(3):
         await live_group(env, group)
     model = env.model
@@ -158,9 +160,11 @@ async def test_two_buckets_and_stash(dut):
     assert model.order(0, ids[25]).place == ("stash",)
     assert model.stash_count() == 16
 
-    # Other IDs still go in, and the next colliding ADD fails in its own group
+    # Other IDs still go in, and the next colliding ADD fails in its own
+    # group. The group is part of the hash, so group 1 needs IDs of its own
+    # to reach the same two buckets.
     other = env.add(2, 0, ASK, 700, 1, order_id=ids[0] ^ 1)
-    failed1 = env.add(1, 2, BID, 500, 1, order_id=ids[27])
+    failed1 = env.add(1, 2, BID, 500, 1, order_id=ids1[0])
     failed0 = env.add(0, 2, BID, 500, 1, order_id=ids[28])
     await all_applied([other])
     await failed0.wait()

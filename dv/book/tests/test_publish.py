@@ -138,17 +138,30 @@ async def test_publish_enable(dut):
     other = 3 % env.groups
     mask = (1 << group) | (1 << other)
 
+    def one_snapshot(target, since, what):
+        sent = updates_of(env, target, since)
+        entries = [update.entry for update in sent if update.snapshot]
+        assert entries == list(range(beats.ENTRIES)) and len(sent) == beats.ENTRIES, \
+            f"{what}: group {target} sent {len(sent)} updates, entries {[update.entry for update in sent]}, " \
+            f"one whole snapshot expected"
+        assert sent[0].start and sent[-1].end, f"{what}: snapshot flags {sent[0]} ... {sent[-1]}"
+        wrong = [str(update) for update in sent if update.value != tuple(env.model.top(target, update.entry))]
+        assert not wrong, f"{what}: snapshot entries that differ from the model's tops: {wrong[:4]}"
+
     # Disabled groups send nothing, also when they go LIVE
     await go_live(env, [group, other])
     assert not env.updates, "a disabled group sent updates"
 
-    # Enable of LIVE groups sends nothing, the republish sends the snapshots
+    # Enable of LIVE groups sends their snapshots, and a republish one more
+    since = env.edge
     await env.write_reg(beats.PUBLISH_ENABLE, mask)
     await env.quiesce()
-    assert not env.updates, "enabling a LIVE group sent updates"
+    one_snapshot(group, since, "enable of a LIVE group")
+    one_snapshot(other, since, "enable of a LIVE group")
+    since = env.edge
     await env.write_reg(beats.REPUBLISH, mask)
     await env.quiesce()
-    assert len(snapshot_starts(env, group)) == 1 and len(snapshot_starts(env, other)) == 1
+    assert len(snapshot_starts(env, group, since)) == 1 and len(snapshot_starts(env, other, since)) == 1
 
     # Disable while LIVE: changes are dropped, not kept for later
     await env.write_reg(beats.PUBLISH_ENABLE, 1 << other)
@@ -157,30 +170,39 @@ async def test_publish_enable(dut):
         env.random_message(group)
         env.random_message(other)
     await env.quiesce()
+    assert env.model.state(group) == LIVE
     assert not updates_of(env, group, since), "a disabled group sent updates"
     assert updates_of(env, other, since), "the enabled group sent nothing"
+
+    # Enabling it again sends a snapshot of the current book and none of the
+    # dropped changes. The group whose bit stays set sends nothing.
+    since = env.edge
     await env.write_reg(beats.PUBLISH_ENABLE, mask)
     await env.quiesce()
-    assert not updates_of(env, group, since), "re-enabling a LIVE group sent its dropped changes"
+    one_snapshot(group, since, "enable of a LIVE group after dropped changes")
+    assert not updates_of(env, other, since), "a write that left a group's enable set sent updates"
     await env.write_reg(beats.REPUBLISH, 1 << group)
     env.random_message(group)
     await env.quiesce()
 
-    # Enable of a STALE group sends one gap update
-    await env.write_reg(beats.PUBLISH_ENABLE, 1 << other)
+    # Enable of a STALE group and of a SYNC group sends one gap update each
+    await env.write_reg(beats.PUBLISH_ENABLE, 0)
     env.add(group, 0, BID, 10, 1, skip=3)
+    env.add(other, 0, BID, 10, 1, snapshot=True, start=True)
     await env.quiesce()
-    assert env.model.state(group) == STALE
+    assert env.model.state(group) == STALE and env.model.state(other) == beats.SYNC
     since = env.edge
     await env.write_reg(beats.PUBLISH_ENABLE, mask)
     await env.quiesce()
-    gaps = updates_of(env, group, since, "gap")
-    assert len(gaps) == 1 and len(updates_of(env, group, since)) == 1, "enable of a STALE group: no lone gap update"
+    for target in (group, other):
+        gaps = updates_of(env, target, since, "gap")
+        assert len(gaps) == 1 and len(updates_of(env, target, since)) == 1, \
+            f"enable of group {target} in {beats.STATE_NAMES[env.model.state(target)]}: no lone gap update"
 
-    # Enable, then the group goes LIVE and publishes its snapshot
+    # Enable, then the groups go LIVE and publish their snapshots
     since = env.edge
-    await go_live(env, [group])
-    assert len(snapshot_starts(env, group, since)) == 1
+    await go_live(env, [group, other])
+    assert len(snapshot_starts(env, group, since)) == 1 and len(snapshot_starts(env, other, since)) == 1
 
     await env.check_all(groups=[group, other])
     env.finish()
