@@ -2,11 +2,12 @@ Order-book builder verification
 ===============================
 
 We verify the order-book builder at the top level (``adm_book_top``) against
-one transaction-level reference model. The model and every test were written
-from the Adamite-IPE order-book builder interface specification without
-reading the RTL, and the bound checkers of ``rtl/checkers/book_checkers.f``
-run in every simulation. Expected beats, register values and depth reads
-come only from the model.
+one transaction-level reference model, and its three hardest units (the
+order table, the level stage and the ingress) on benches of their own. The
+model and every top-level test were written from the Adamite-IPE order-book
+builder interface specification without reading the RTL, and the bound
+checkers of ``rtl/checkers/book_checkers.f`` run in every simulation.
+Expected beats, register values and depth reads come only from the model.
 
 Reference model
 ---------------
@@ -17,27 +18,43 @@ counters, the orders of every group in a dictionary, and the levels of each
 book side in leaves of up to 16, split and freed by the specification's
 rules. It keeps the occupancy of every bucket of both banks and the stash
 count only to know when an ``ADD`` fails with ``ORDER_FULL``, and the leaves
-only to know when a level operation fails with ``LEVEL_FULL``. A snapshot
-start frees the places of its group at once. The model has no epochs and no
-scrubber, because the ports show only that the freed places are free.
+only to know when a level operation fails with ``LEVEL_FULL``. The bucket
+index is the specification's hash of the ID with the group bits XORed into
+its top bits, so the same ID of two groups lands in different buckets. A
+snapshot start frees the places of its group at once. The model has no
+epochs and no scrubber, because the ports show only that the freed places
+are free.
 
 For the publisher the model writes a log per group: the new value of every
 entry that an applied message changed (after the whole message), and the
 clear, ``LIVE``, ``STALE``, enable, disable, republish and ``OUT_SEQ``
-events, in message order. Register reads and writes go to the model as
-well. ``dv/book/test_model.py`` checks the model on worked cases with
-pytest, among them the specification's 256 levels built best first, 151
-built worst first, two full buckets and the stash, and the reprices of the
-design review.
+events, in message order. Two events name an update owed beyond what the
+state changes imply. A gap event follows the clear of a group that was
+``LIVE`` with its publish enable set, and a snapshot event follows the
+enable of a ``LIVE`` group. Register reads and writes go to the model as
+well.
+
+``dv/book/test_model.py`` checks the model on worked cases with pytest,
+among them the specification's 256 levels built best first and 151 built
+worst first, two full buckets and the stash, the reprices of the design
+review, and the hash example of the specification (ID 1 at bucket 0x25D of
+bank 0 in group 0 and 0xA5D in group 1). Other cases show that an aligned
+run of IDs fills every bucket once in every group, that 16 groups which
+number 1,024 orders from 1 need no stash, and that a ``MARK`` or an
+unchanged ``MODIFY`` behind a level error counts in ``STALE``. A further
+set feeds hand-made update streams to the scoreboard and requires it to
+accept the specification's order and refuse the wrong one.
 
 The model does not know when an order or level error reaches the group
 state machine. The specification lets a message of the same group whose
-tail arrives within 64 cycles be judged as if the group were still in its
-old state, which changes the counter of a gap or an old message. The
-testbench therefore holds back a message with a forced sequence (a gap or
-an old one) until 72 cycles after the last tail of its group that found
-such an error. In-sequence messages and new snapshot starts are not held,
-since the model and the specification count them the same either way.
+tail arrives within 64 cycles (plus the epoch wait of the message that
+found the error) be judged as if the group were still in its old state,
+which changes the counter of a gap or an old message. The testbench
+therefore holds back a message with a forced sequence (a gap or an old one)
+until 72 cycles after the last tail of its group that found such an error.
+The hold-back counts from the tail and adds no epoch wait. In-sequence
+messages and new snapshot starts are not held, since the model and the
+specification count them the same either way.
 
 Testbench
 ---------
@@ -91,26 +108,48 @@ Scoreboard
 ``dv/book/scoreboard.py`` checks every update of ``m_axis_tob`` against the
 model's log of its group. The model runs ahead of the builder, so each
 update is placed at some point of the log at or after the point of the
-group's previous update where everything about it fits:
+group's previous update where everything about it fits. The rules are
+these.
 
-* A change update needs the group ``LIVE`` and enabled at that point, the
-  entry's value there equal to the update's, a change of the entry since
-  it was last sent, and the sequence ``OUT_SEQ`` + 1.
-* A gap update (entry 0, price and quantity 0, no flags) needs a pending
-  fall to ``STALE`` or an enable of a group that is not ``LIVE``, and the
-  sequence ``OUT_SEQ`` + 2.
-* Snapshot entries go in entry order with the start flag on entry 0 and
-  the end flag on entry 41, each at a point after the one before it, and
-  none after a clear, a fall to ``STALE`` or a disable.
+.. list-table::
+   :header-rows: 1
 
-Every published value is thus a value that the model's book held after a
-whole message, since the entry was last sent. After quiescence the
-scoreboard reports changes, gap updates and snapshots still owed and last
-values that differ from the model's top. ``check_all`` then reads every
-counter, ``STATE``, ``ORDER_COUNT``, ``LEAF_COUNT``, the ceilings,
-``FREE_LEAVES``, ``RECOVERY``, ``STICKY`` and ``irq`` and compares them with
-the model, compares ``OUT_SEQ`` with the updates seen, and reads every level
-of the chosen book sides and the one past the last.
+   * - Update
+     - Where it fits
+   * - Change
+     - The group is ``LIVE`` and enabled, the entry holds the update's
+       value, the entry changed since it was last picked, no gap update is
+       owed, and the sequence is ``OUT_SEQ`` + 1.
+   * - Gap (entry 0, price and quantity 0, no flags)
+     - A gap update is owed and the sequence is ``OUT_SEQ`` + 2. One is owed
+       after a fall to ``STALE`` of an enabled group that was ``SYNC`` or
+       ``LIVE``, after the enable of a group that is not ``LIVE``, and after
+       the clear of a ``LIVE`` enabled group. Only a disable cancels it, so
+       a later clear leaves it owed.
+   * - Snapshot entry 0
+     - The group is ``LIVE`` and enabled with the entry's value, no gap
+       update is owed, and a snapshot was started since the last one began.
+       A snapshot starts when an enabled group goes ``LIVE``, when a
+       ``LIVE`` group is enabled, and on a republish of a ``LIVE`` enabled
+       group.
+   * - Snapshot entries 1 to 41
+     - In entry order, each at a point after the one before it with the
+       entry's value, and none after a clear, a fall to ``STALE`` or a
+       disable. The end flag is on entry 41 alone.
+
+An owed gap update therefore has to leave ahead of any later update of its
+group. The dirty bits of a group are taken as cleared by a clear, a fall to
+``STALE``, ``LIVE``, a disable, the snapshot of an enable and a republish
+of a ``LIVE`` enabled group, so a change that one of these covers may not
+be sent again after it. Every published value is thus a value that the
+model's book held after a whole message, since the entry was last sent.
+
+After quiescence the scoreboard reports changes, gap updates and snapshots
+still owed and last values that differ from the model's top. ``check_all``
+then reads every counter, ``STATE``, ``ORDER_COUNT``, ``LEAF_COUNT``, the
+ceilings, ``FREE_LEAVES``, ``RECOVERY``, ``STICKY`` and ``irq`` and compares
+them with the model, compares ``OUT_SEQ`` with the updates seen, and reads
+every level of the chosen book sides and the one past the last.
 
 Directed tests add three checks of their own from ``dv/book/directed.py``.
 ``publish_one`` sends one message with the publisher idle and requires
@@ -119,10 +158,10 @@ cycles when the top moved, and no update of the group within 48 cycles when
 it did not. ``EngineView`` runs the engine's group state machine on the
 updates that leave the builder, so a test can check that a connected engine
 ends ``LIVE`` on the model's top of book, or ``STALE``. ``colliding_ids``
-finds IDs whose two buckets are given ones. Each bucket bit is a parity of
-the ID, so the IDs of one bucket pair are the solutions of
-2 × ``BUCKET_BITS`` linear equations over GF(2), and every ID found is
-checked with the model's hash.
+finds IDs of a given group whose two buckets are given ones. Each bucket
+bit is a parity of the ID, XORed with a group bit in the top four, so the
+IDs of one bucket pair are the solutions of 2 × ``BUCKET_BITS`` linear
+equations over GF(2), and every ID found is checked with the model's hash.
 
 Test modules
 ------------
@@ -149,8 +188,13 @@ gives another.
      - product
      - A long stall of ``m_axis_tob`` with changes on every group, random
        ``TREADY`` patterns, ``REPUBLISH`` of a ``LIVE`` group, in a snapshot
-       and of a ``STALE`` group, publish enables, an order error in a
-       snapshot with the port stalled and ready, and ``OUT_SEQ`` writes.
+       and of a ``STALE`` group, an order error in a snapshot with the port
+       stalled and ready, and ``OUT_SEQ`` writes. Publish enables: disabled
+       groups send nothing, the enable of a ``LIVE`` group sends one whole
+       snapshot from entry 0 with the model's current tops (also after
+       changes dropped while it was disabled), a write that leaves an
+       enable set sends nothing, and the enable of a ``STALE`` and of a
+       ``SYNC`` group sends one gap update each.
    * - ``test_registers``
      - product
      - Reset values, access types and refusals, a counter clear in the
@@ -170,22 +214,39 @@ gives another.
      - product
      - Throughput on different book sides with IDs that share buckets, the
        rate on one book side, and the latency of one-operation messages.
+       Throughput on twelve book sides that each hold one full leaf, with
+       ``ADD`` messages at existing prices and quantity-only ``MODIFY``
+       messages back to back, 1,200 in all.
+   * - ``test_mutants_gaps``
+     - product
+     - Directed cases for faults that the drawn tests let through: a
+       quantity-only ``MODIFY`` downwards on a level of two orders, a
+       snapshot start over a bid side of three leaves, the order in which
+       dirty book sides leave after a stall, and ``DEPTH_CTRL`` read in the
+       cycle after the start and while busy, with bit 1 clear until the
+       result is in.
    * - ``test_end_to_end``
      - 4, 8, 8
      - The builder into the engine through a wrapper that holds both, with
        random traffic and then the steps after a reset of the builder alone
-       and after a reset of the engine alone. The engine's quotes are
-       checked against its own model.
+       and after a reset of the engine alone. A second test resets the
+       builder alone and lets the feed rebuild half the groups before
+       ``PUBLISH_ENABLE`` is written. Those groups must send their
+       snapshots first and the others a gap update. The engine's quotes
+       are checked against its own model.
    * - ``test_capacity``
      - 16, 12, 6
      - 16,384 random IDs and 16,384 consecutive IDs with no ``ORDER_FULL``,
        each followed by 2,048 lookups and replacements at the full table,
-       and the random IDs by a ``DELETE`` of every order. Two buckets and
-       the stash filled by colliding IDs up to the first ``ORDER_FULL``, in
-       whichever group sends it, and removals that free a place for an
-       ``ADD`` in the next slot. The order ceiling. The leaf pool emptied, a
-       book side at 16 leaves and the leaf ceiling, each failing with
-       ``LEVEL_FULL``.
+       and the random IDs by a ``DELETE`` of every order. 16 groups that
+       each number 1,024 orders from 1, with no stash and no ``ORDER_FULL``,
+       then 512 replacements and a ``DELETE`` of every order of two groups.
+       Two buckets and the stash filled by colliding IDs of group 0 up to
+       the first ``ORDER_FULL``, which groups 0 and 1 each receive for IDs
+       chosen to reach the same two buckets in their own group, and
+       removals that free a place for an ``ADD`` in the next slot. The order
+       ceiling. The leaf pool emptied, a book side at 16 leaves and the leaf
+       ceiling, each failing with ``LEVEL_FULL``.
    * - ``test_deep``
      - 4, 10, 8
      - 256 levels built best first and taken from the top by 768 messages,
@@ -200,12 +261,15 @@ gives another.
        right behind the start, and the epoch wait with its length.
    * - ``test_review``
      - 4, 8, 6
-     - The cases of the design review, below.
+     - The cases of the first design review, below.
+   * - ``test_review_fixes``
+     - 16, 6, 10
+     - The cases of the second design review, below.
 
 The sizes of ``test_capacity`` keep the product's order table, which the
 stated capacity needs, with a pool of 64 leaves so that the pool empties
-after 64 book sides. A fill of 16,384 ``ADD`` messages takes 32,912 cycles,
-about 35 seconds of wall time.
+after 64 book sides. A fill of 16,384 ``ADD`` messages takes 32,848 cycles,
+35 to 80 seconds of wall time with four modules running at once.
 
 ``test_snapshots`` runs at ``BUCKET_BITS`` 9 for the epoch wait. In a long
 run of snapshot starts the builder takes about one every 10 cycles, which
@@ -223,10 +287,57 @@ starts alone would leave less than a sweep free must stall the feed, and at
 least one round must be of that kind, or the size no longer exercises the
 wait.
 
+``test_review_fixes`` runs at ``BUCKET_BITS`` 6 for the opposite reason.
+Its test of a report racing a snapshot start sends 52 rounds, each with two
+new snapshot starts of group 7, and reads ``STATE`` after each round. At the
+product's sweep of 4,096 slots the 64th start within one sweep waits for
+its epoch, as the specification requires, and while it waits the group
+reads ``STALE``. That is what a report wrongly applied to the
+rebuilt group would show, so waiting for the epoch instead would hide the
+fault the test looks for. With a sweep of 64 slots and rounds about 330
+cycles apart, no start waits. The module's other tests need group 9 but no
+particular table or pool size, and they show the same cases at this size.
+
+Unit benches
+------------
+
+``make test-book-units`` runs three plain SystemVerilog benches, each
+against a model of its own written from the specification's rules and each
+ending on a ``PASSED`` line. The unit's checker is bound in every one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Size
+     - Contents
+   * - ``orders``
+     - 4 groups, ``BUCKET_BITS`` 4
+     - 12,000 random messages back to back through the order table, with
+       scrubber slots and clears. Narrow ID pools chosen through each
+       group's hash crowd every group into the same buckets, and a wide
+       pool keeps one ID live in several groups at once. Outputs are checked
+       cycle by cycle, and 64 clears of one group with a sweep after each
+       bring its epoch back to the first value.
+   * - ``levels``
+     - 2 groups, ``LEAF_BITS`` 5
+     - The level stage against sorted leaves, with the leaf allocator
+       replaced by a stub written from its port contract. Directed splits
+       and reprices, random traffic, a full book side, the empty pool, the
+       leaf ceiling, clears, and timed runs on full leaves that must take
+       two cycles per operation plus one slot per real split.
+   * - ``ingress``
+     - 16 groups, ``BUCKET_BITS`` 12
+     - Every issued message checked against the specification's hash with
+       the group, and error reports of the old epoch from the order and the
+       level stage that meet the validation of a new snapshot start, which
+       must leave the group ``SYNC``. A report of the current epoch alone
+       must make the group ``STALE``.
+
 Design-review findings
 ----------------------
 
-Each finding of the builder's design review has a test that shows its fix.
+The fixes of the builder's two design reviews are shown by these tests.
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +384,46 @@ Each finding of the builder's design review has a test that shows its fix.
        ``test_capacity.test_two_buckets_and_stash``
      - The stated capacity with random and consecutive IDs, and the exact
        point of the first ``ORDER_FULL`` for one bucket pair.
+   * - R1, a new snapshot start of a ``LIVE`` group leaves the engine
+       quoting a cleared book
+     - ``test_review_fixes.test_clear_of_a_live_group``
+     - Snapshots of ``LIVE`` enabled groups with ``m_axis_tob`` ready and
+       stalled. Exactly one gap update goes ahead of the new snapshot, with
+       at most the two updates already picked before it, the engine view
+       goes ``STALE``, ``SYNC`` and ``LIVE`` on the new tops, and two
+       one-message snapshots back to back send one gap update.
+   * - R2, an enable after a feed snapshot sends nothing
+     - ``test_review_fixes.test_enable_after_a_feed_snapshot``,
+       ``test_end_to_end.test_builder_reset_snapshot_before_enable``
+     - After a reset of the builder alone, a group that the feed made
+       ``LIVE`` sends its whole snapshot on the enable, from the written
+       ``OUT_SEQ`` + 1, and a group that is still ``STALE`` sends one gap
+       update.
+   * - R3, groups that number their orders alike crowd one bucket pair
+     - ``test_capacity.test_fill_groups_numbered_alike``
+     - 16 groups of IDs 1 to 1,024 fill the stated capacity with no stash.
+   * - R4, every add to a full leaf costs a slot
+     - ``test_targets.test_throughput_full_leaves``
+     - One message every two cycles on book sides of full leaves.
+   * - R5, an epoch reused before the sweep reached its records
+     - ``test_snapshots``
+     - The epoch wait and cleared orders invisible behind the start.
+   * - R7, an applied message behind a level error is not counted
+     - ``test_review_fixes.test_no_level_operation_after_a_level_error``
+     - A ``MARK`` and an unchanged ``MODIFY`` 0 to 25 idle cycles behind a
+       ``LEVEL_FULL`` each count in ``STALE``, and a depth read shows the
+       frozen book.
+
+Two more tests of ``test_review_fixes`` cover readings that the second
+review asked the specification to state. In
+``test_republish_clears_dirty_bits`` six book sides change while
+``m_axis_tob`` is stalled, and after a republish none of them is sent again
+behind the snapshot. In ``test_report_racing_a_snapshot_start`` a
+``LEVEL_FULL`` (41 rounds) or an ``UNKNOWN_ID`` (11 rounds) is followed
+after 0 to 40 idle cycles by a new snapshot start of the same group, and the
+group must end ``SYNC`` or ``LIVE`` as the start made it, never ``STALE``.
+R6, the error window counted from the epoch wait, changes the timing table
+of the specification only, and no test measures it.
 
 In the stalled case of B3 we allow up to two snapshot entries after the
 error, the one held on the port and one picked behind it, because the
@@ -281,23 +432,75 @@ case we take it that the fall to ``STALE`` reaches the publisher within the
 64 cycles that the specification gives an error report, so the 39 entries
 still to go (78 cycles) must not all leave.
 
+Results
+-------
+
+The figures are from one run of ``make test-book`` with four jobs and one
+of ``make test-book-units``, on the design as it stands with this document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Outcome
+   * - ``make test-book``
+     - 146 tests: 63 in 13 modules (two of them also from a random
+       initial state) and 83 model cases
+     - all passed
+   * - ``make test-book-units``
+     - ``orders``, ``levels`` and ``ingress`` benches
+     - passed
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Throughput on different book sides
+     - one message every 2 cycles
+     - 1,135 messages in 2,270 cycles
+   * - Throughput on full leaves
+     - one message every 2 cycles
+     - 1,135 messages in 2,270 cycles
+   * - One book side, without price changes, with 30% price-changing
+       ``MODIFY`` and with price-changing ``MODIFY`` only
+     - one level operation every 4 cycles
+     - 4.0002, 4.0001 and 4.0000 cycles per operation
+   * - Latency, tail to update head, 252 messages
+     - at most 24 cycles
+     - 16 or 17 cycles
+   * - Epoch wait at ``BUCKET_BITS`` 9, four rounds, beyond the usual
+       spacing of snapshot starts
+     - at most 2,048 cycles
+     - 1,559 to 1,623 cycles
+   * - Level bench, full leaves without and with splits
+     - 2 cycles per operation plus one slot per split
+     - 2.00 and 2.17 cycles per operation, both at their limit
+
+The order bench ran 12,000 messages with the stash at its peak of 16 and
+11 epoch wraps, and the ingress bench checked the hash of 421 messages.
+
 Not covered
 -----------
 
-We have not run line and branch coverage, cover points, formal proofs or
-the builder's mutants, and its synthesized netlist has not been
-simulated. ``test_capacity`` fills the order table at the product's
-``BUCKET_BITS`` but with 64 leaves, so the product's pool of 1,024 leaves is
-emptied by no test. Ceilings are changed only while their group is quiet,
-as the specification asks, so a ceiling write racing messages in flight is
-not tested. The epoch wait is shown at ``BUCKET_BITS`` 9 only.
+We have not run line and branch coverage, cover points or formal proofs on
+the builder, and its synthesized netlist has not been simulated. The
+builder's mutants have their own table and runner (``make mutants-book``),
+and their run is not among the results above. ``test_capacity`` fills the
+order table at the product's ``BUCKET_BITS`` but with 64 leaves, so the
+product's pool of 1,024 leaves is emptied by no test. Ceilings are changed
+only while their group is quiet, as the specification asks, so a ceiling
+write racing messages in flight is not tested. The epoch wait is shown at
+``BUCKET_BITS`` 9 only.
 
 Running the tests
 -----------------
 
-``make test-book`` runs every module and the model's pytest cases.
-``BOOK_TESTS`` picks modules by name and ``BUILD`` names the output folder,
-for example::
+``make test-book`` runs every module and the model's pytest cases, and
+``make test-book-units`` the unit benches. ``BOOK_TESTS`` picks modules by
+name and ``BUILD`` names the output folder, for example::
 
    make test-book BOOK_TESTS="test_capacity test_review" BUILD=build/mine
 
@@ -305,5 +508,5 @@ A ``BOOK_SIZE.<module>`` line in the Makefile gives a module's
 ``GROUPS``, ``BUCKET_BITS`` and ``LEAF_BITS``, and ``BOOK_SEED.<module>`` its
 seed. ``test_reset`` and ``test_registers`` also run from a random initial
 state. Each module writes its log and ``results.xml`` to its own folder
-under the build folder. The simulator and its options are described in
-``tools/README.rst``.
+under the build folder, and each bench its log to ``test-book-units``. The
+simulator and its options are described in ``tools/README.rst``.

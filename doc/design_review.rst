@@ -422,3 +422,137 @@ lost, or a target cannot be met.
        the other stream's valid within the cycle.
      - ``make pnr-risk`` times the path within the port budgets at both
        ends.
+
+Order-book builder
+------------------
+
+The builder's plan was reviewed before any of its RTL was written, by a
+reader who had not written it, in ordinary operation, at limits, errors,
+snapshots and resets, and against the budgets (B1 to B5). Writing the
+specification and the microarchitecture changed the plan in places: a
+credit-managed FIFO between the order and level stages, a snapshot start's
+clear applied when the level pipeline has drained, a new level worse than
+a whole full leaf going alone into the new leaf, the window rule for
+errors found after the ingress, and the publisher's enable and gap rules.
+The two documents were therefore reviewed again in the same way by another
+reader who had written neither of them and who did not read the unit RTL
+(R1 to R7). Severity is high where a wrong top of book is published, the
+book and the engine disagree, or a target cannot be met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1. The bid holds 100 × 5 (order A alone) and 99 × 10. MODIFY A to
+       101 subtracts at 100 first, an idle publisher sends 99 × 10, and the
+       engine prices from a book the feed never showed.
+     - high
+     - The add at the new price goes first, so the top between the two
+       operations is the old one or the final one, and the subtract cannot
+       fail. The same-book-side target counts such a MODIFY as two.
+     - ``test_review.test_b1_reprices``,
+       ``test_review.test_b1_reprice_add_fails``,
+       ``test_book_model`` reprice cases
+   * - B2. An ADD of group 5 two slots ahead of its snapshot start writes
+       its leaf and top entry after the clear, and a side that the new
+       snapshot leaves empty still publishes its old best.
+     - high
+     - The clear applies as the snapshot start leaves the level FIFO with
+       the level pipeline empty, and a present bit per book side makes an
+       empty side publish quantity 0.
+     - ``test_review.test_b2_snapshot_behind_operations``,
+       ``test_review.test_b2_empty_sides``, the level checker's leaf
+       ownership shadow and the publisher checker's present bits
+   * - B3. A capacity error found after the group's snapshot start and end
+       have passed the ingress makes the rebuilt group ``STALE``, and an
+       error during a publisher snapshot lets the engine go ``LIVE`` on a
+       book known to be wrong.
+     - high
+     - Error reports carry their message's epoch and an older one is
+       ignored. A ``STALE`` abandons the snapshot in progress and its gap
+       update goes out next, and every ``LIVE`` starts a fresh snapshot.
+     - ``test_review.test_b3_error_then_snapshot``,
+       ``test_review.test_b3_error_during_snapshot``
+   * - B4. After a reset of the builder alone its output sequences restart
+       behind the engine's last event, and after a reset of the engine alone
+       its groups wait for a snapshot that a healthy feed never sends.
+     - high
+     - Software writes each group's ``OUT_SEQ`` and sets its publish
+       enable, and ``REPUBLISH`` sends a group's snapshot from the top
+       table. The specification gives the steps after each reset.
+     - ``test_end_to_end.test_builder_into_engine``,
+       ``test_end_to_end.test_builder_reset_snapshot_before_enable``,
+       ``test_reset.test_reset_in_mid_traffic``
+   * - B5. With one hash, 4,096 buckets of four and a stash of 16 overflow
+       near 4,000 random orders.
+     - high
+     - Two banks with independent hashes, each ADD into the emptier of its
+       two buckets, and a capacity stated from an overflow analysis.
+     - ``test_capacity.test_fill_random_ids``,
+       ``test_capacity.test_fill_sequential_ids``,
+       ``test_capacity.test_two_buckets_and_stash``
+   * - R1. Group 2 is ``LIVE`` in both blocks, and a new snapshot start
+       arrives. The publisher goes to ``SYNC`` and sends nothing, so for
+       the whole feed snapshot the engine quotes from a book the builder has
+       cleared.
+     - high
+     - A clear of a group whose view is ``LIVE`` sends a gap update, and a
+       clear never cancels a waiting one.
+     - ``test_review_fixes.test_clear_of_a_live_group``
+   * - R2. After a reset of the builder alone a feed snapshot makes group 3
+       ``LIVE`` before software sets its publish enable. The enable sends
+       nothing and the engine applies later updates to its pre-reset book.
+     - high
+     - Setting the enable of a ``LIVE`` group starts a snapshot of it.
+     - ``test_review_fixes.test_enable_after_a_feed_snapshot``,
+       ``test_end_to_end.test_builder_reset_snapshot_before_enable``
+   * - R3. Sixteen groups that each number their orders from 1 put up to 16
+       records on one pair of buckets, and ``ORDER_FULL`` comes at 40 live
+       orders.
+     - high
+     - Bit *k* of the group is XORed into bit ``BUCKET_BITS``-1-*k* of both
+       bucket indexes.
+     - ``test_capacity.test_fill_groups_numbered_alike``,
+       ``test_book_model`` hash cases
+   * - R4. Every add to a full leaf held the next level slot, including adds
+       to an existing level, so a book built best first ran at one message
+       every four cycles.
+     - high
+     - A split is known in L4, and the operation behind it is cancelled and
+       started again in that cycle, so only a real split costs a slot.
+     - ``test_targets.test_throughput_full_leaves``, the level bench's full
+       leaf and mixed split cases, the level checker's replay assertions
+   * - R5. A snapshot start that waited for one scrubber wrap could reuse an
+       epoch whose records the sweep had not yet reached, and stash records
+       were not freed by any rule.
+     - medium
+     - The epoch rule is checked again at every wrap, so the wait can span
+       two sweeps, and a snapshot start frees its group's stash records at
+       once.
+     - ``test_snapshots.test_epoch_wait``,
+       ``test_snapshots.test_cleared_orders_invisible``, the order checker's
+       stash assertion
+   * - R6. A snapshot start that waited thousands of cycles for its epoch
+       and then found an error reached the state machine far outside the
+       stated 64-cycle window.
+     - medium
+     - The window is counted from the end of the message's own epoch wait.
+     - Specification, timing table
+   * - R7. A MARK or a no-op MODIFY behind a level-stage error produced no
+       level entry and was never counted in ``STALE``.
+     - medium
+     - Every applied message makes at least one level entry.
+     - ``test_review_fixes.test_no_level_operation_after_a_level_error``
+
+The second review also listed ten readings that a verifier could take two
+ways (a clear meeting a waiting gap update, what counts as setting an
+enable, dirty bits at a republish, a report in the cycle of a new snapshot
+start, a depth read behind an epoch wait, ``DEPTH_SIDE`` changed during a
+read, enable bits above ``GROUPS``, when the counts show a clear, and depth
+reads of a ``STALE`` group). The specification now states each of them,
+and ``test_review_fixes.test_report_racing_a_snapshot_start`` covers the
+race of a report with a new snapshot start.
