@@ -148,3 +148,51 @@ async def test_dirty_order_after_last_sent(dut):
     assert got == want, f"{held} updates held, then entries {got}, the publishing order from entry {last} gives {want}"
     await settle(env, groups=[group], sides=[(group, entry) for entry in dirty])
     env.finish()
+
+
+@cocotb.test(timeout_time=cycles(60000), timeout_unit="ns")
+async def test_depth_found_clear_while_busy(dut):
+    """Depth reads of levels that exist, one after another, so the last
+    result always had bit 1 set. While a read runs DEPTH_CTRL must read
+    busy with bit 1 clear, and once busy falls it must read the model's
+    result with bit 1 set."""
+    env = await open_env(dut, seed=604)
+    group, instr = 6, 2
+    bid, ask = beats.entry_of(instr, BID), beats.entry_of(instr, ASK)
+    await live_group(env, group, {
+        bid: [(800 - 3 * level, 5 + level) for level in range(20)],
+        ask: [(810 + level, 12) for level in range(4)],
+    })
+    await env.quiesce()
+
+    reads = [(bid, 0), (bid, 7), (bid, 19), (ask, 0), (ask, 3), (bid, 1)]
+    for entry, level in reads:
+        assert env.model.depth(group, entry, level)[0], \
+            f"the model has no level {level} on entry {entry}, the case needs one"
+        await env.write_reg(beats.DEPTH_SIDE, beats.depth_side(group, entry, level))
+
+        # First look in the cycle after the start, then poll until done
+        _, ctrl, _, edges = await env.access_raw(write=(beats.DEPTH_CTRL, 1), read=beats.DEPTH_CTRL,
+                                                 read_delay=1)
+        assert edges["ar"] == edges["aw"] + 1, f"DEPTH_CTRL read taken at {edges['ar']}, write at {edges['aw']}"
+        assert ctrl & beats.DEPTH_BUSY, f"DEPTH_CTRL read {ctrl:#x} in the cycle after the start, not busy"
+        busy_reads = 0
+        while ctrl & beats.DEPTH_BUSY:
+            assert not ctrl & beats.DEPTH_FOUND, \
+                f"level {level} of entry {entry}: DEPTH_CTRL read {ctrl:#x} while busy, bit 1 set"
+            busy_reads += 1
+            assert busy_reads < 500, f"level {level} of entry {entry}: depth read busy for {busy_reads} reads"
+            ctrl = await env.read_reg(beats.DEPTH_CTRL)
+
+        # The result, as the model gives it
+        want, _ = env.model.read_reg(beats.DEPTH_CTRL)
+        assert want == beats.DEPTH_FOUND, f"the model gives DEPTH_CTRL {want:#x}, the case needs a level"
+        assert ctrl == want, f"level {level} of entry {entry}: DEPTH_CTRL read {ctrl:#x} after busy, " \
+                             f"the model gives {want:#x}"
+        _, price, qty = env.depth_expected
+        assert beats.to_signed(await env.read_reg(beats.DEPTH_PRICE)) == price
+        assert await env.read_reg(beats.DEPTH_QTY) == qty & beats.MASK32
+        env.log.info("level %d of entry %d: %d busy reads", level, entry, busy_reads)
+
+    await settle(env, groups=[group], sides=[(group, bid), (group, ask)])
+    env.finish()
