@@ -8,9 +8,9 @@ relies on a property of the surrounding logic names the SymbiYosys proof of
 that property in a line "# Relies on NAME.sby". That proof runs first, on an
 unmutated copy, and the row is proved only if it passes too.
 
-With --fail-checks every proof is run again with a second fault from
-faults.tsv in the gate copy (or in the copy of a supporting proof), and must
-then end with a counterexample.
+With --fail-checks every proof is run again with a second fault from the
+fault file of its block in the gate copy (or in the copy of a supporting
+proof), and must then end with a counterexample.
 """
 
 import argparse
@@ -108,10 +108,10 @@ def main():
     build = os.path.abspath(options.build)
 
     rows = {row["id"]: row for row in read_table(options.table)}
-    # The engine's and the gate's second faults, each in its own file
+    # The second faults of each block, in a file of its own
     faults = {}
     if options.fail_checks:
-        for name in ("faults.tsv", "risk_faults.tsv"):
+        for name in ("faults.tsv", "risk_faults.tsv", "book_faults.tsv"):
             faults.update(read_faults(os.path.join(HERE, name)))
     configs = sorted(glob.glob(os.path.join(HERE, "*.eqy")))
     # Each table has its own id prefix, so a run takes the proofs of that
@@ -141,7 +141,7 @@ def main():
             failures += 1
             continue
         if options.fail_checks and key not in faults:
-            print(f"{key:10} no second fault in faults.tsv or risk_faults.tsv")
+            print(f"{key:10} no second fault in the fault files")
             failures += 1
             continue
         with open(config) as handle:
