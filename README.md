@@ -1,12 +1,13 @@
 # Adamite-IPE
 
-The repository holds two blocks, each with its own top, file list,
+The repository holds three blocks, each with its own top, file list,
 specification, tests and register header:
 
 | Block | Top | File list | Release |
 |---|---|---|---|
 | Implied price engine | `adm_top` | `rtl/adm.f` | 1.0 |
 | Pre-trade risk gate | `adm_risk_top` | `rtl/adm_risk.f` | 1.0 |
+| Order-book builder | `adm_book_top` | `rtl/adm_book.f` | in development |
 
 ## Implied price engine
 
@@ -400,15 +401,149 @@ clock on a machine shared with other jobs, and the whole of
   order's end has come back, which the gate cannot check. The specification
   states the rule for the strategy.
 
+## Order-book builder
+
+`adm_book_top` is the full-depth order-book builder that feeds the engine,
+a block of its own that shares only the instrument numbering, the group
+state machine and the update format with it. It takes the feed handler's
+market-by-order messages for one feed partition (16 groups of 21
+instruments), keeps every resting order and every price level of every
+book, and publishes the top of book of each instrument and side in the
+engine's own update format, so `m_axis_tob` connects to the engine's
+`s_axis` with no glue. When it cannot be sure of a book it marks the group
+stale and sends the engine a gap, never a wrong value.
+
+```
+ s_axis_feed ─► adm_book_ingress ─msg─► adm_book_orders ─lvl─► FIFO ─► adm_book_levels ─top─► adm_book_publish ─► m_axis_tob
+  128 b, 2 beats  framing, state,        two-choice hash         credits   roots, leaves,   events  top table, dirty   64 b, engine's
+                  hashes, epochs,        table, stash, epochs,             splits, frees,           bits, snapshots,   s_axis format
+                  scrubber, slots        scrubber                          bypasses ◄─► adm_book_alloc  gaps, sequences
+ s_axil ◄─► adm_book_csr (counters, ceilings, recovery, enables, republish, depth reads) ─► irq
+```
+
+### Features
+
+- The engine's framing, sequence rules and STALE, SYNC and LIVE machine per
+  group, with ADD, MODIFY, DELETE, EXECUTE and MARK, and every malformed
+  case counted.
+- An order table of two banks of 4,096 buckets of four records with
+  independent hashes of the ID and group, two-choice insertion into the
+  emptier bucket, a 16-record stash, and bucket forwarding so that
+  back-to-back messages on one bucket keep the rate. Groups are cleared by
+  6-bit epochs, and a scrubber frees stale records in idle slots.
+- Per book side a root row of up to 16 leaves and leaves of up to 16
+  levels from a shared pool of 1,024, with splits, frees, the two
+  same-book-side bypasses and a replay behind a split. Aggregates are exact
+  in 38 bits and published saturated to 24.
+- A price-changing MODIFY adds at the new price before it subtracts at the
+  old one, so no book that never existed is published.
+- Order, order-stage and level-stage errors (duplicate and unknown IDs,
+  over-executes, a full table or leaf pool, per-group order and leaf
+  ceilings) make only their own group stale, with a counter per group and
+  case, sticky status, `irq` and a recovery register. Late error reports
+  carry their message's epoch, so a snapshot close behind an error is
+  never spoiled.
+- A publisher with dirty bits, round robin over groups, per-group output
+  sequences that software can write, gap updates, 42-entry snapshots that
+  abort and restart, publish enables and republish, and full backpressure
+  on `m_axis_tob` that never stops the pipeline. The specification gives
+  the steps after a reset of the builder alone and of the engine alone.
+- Depth reads of any level of any book side through the register port,
+  ordered with the messages.
+- A C register header (`sw/adm_book_regs.h`).
+
+The specification is `doc/book_interface.rst`, the microarchitecture
+`doc/book_microarchitecture.rst` and the verification plan
+`doc/book_verification.rst`. The builder's design review, of the plan
+(B1 to B5) and again of its specification and microarchitecture (R1 to
+R7), is the last section of `doc/design_review.rst`.
+
+### Measured results
+
+Every figure names the make target that measured it. The targets are the
+requirements' figures as the specification states them.
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Throughput, ADD, DELETE, EXECUTE and quantity-only MODIFY on different book sides, runs of six messages sharing a bucket | one message every two cycles | 0.500 messages per cycle, 1,135 messages in 2,270 cycles | `make test-book` (`test_targets.test_throughput_different_sides`) |
+| The same on book sides whose leaves are all full | one message every two cycles | 0.500 messages per cycle, 1,135 messages in 2,270 cycles | `make test-book` (`test_targets.test_throughput_full_leaves`) |
+| Every message on one book side, with and without price-changing MODIFYs | at least one level operation every four cycles | 4.00 cycles per level operation | `make test-book` (`test_targets.test_same_book_side`) |
+| Latency, tail handshake to the head of the update, idle, one-operation messages | at most 24 cycles | 17 cycles worst over 252 messages | `make test-book` (`test_targets.test_latency`) |
+| Orders | 16,384 | 16,384 with random IDs, with sequential IDs, and with 16 groups each numbering 1,024 from 1, no `ORDER_FULL` and an empty stash | `make test-book` (`test_capacity`) |
+| Levels of one book side, 16 leaves of 16 | 256 | 256 built best first and swept from the top, 151 built worst first, as the specification states | `make test-book` (`test_deep`) |
+| Leaf pool, book side and ceilings | `LEVEL_FULL` exactly when full | each at its boundary, with a pool of 64 leaves | `make test-book` (`test_capacity`) |
+| Epoch wait after 64 snapshot starts of a group within one sweep | at most 2^(`BUCKET_BITS`+2) cycles | 1,333 to 1,615 cycles against 2,048 at `BUCKET_BITS` 9 | `make test-book` (`test_snapshots.test_epoch_wait`) |
+| Mutants | 30 killed or proved, at most 2 waived | 30 rows: 29 killed, 1 proved equivalent, 0 waived | `make mutants-book` |
+
+`make test-book` also runs the end-to-end test, which drives the builder
+into the engine under random traffic, resets each block alone in
+mid-traffic and follows the specification's steps, and checks the engine's
+quotes against the engine's model fed from the builder's updates.
+`make test-book-units` runs the unit benches of the order table, the level
+stage and the ingress against their own models.
+
+Synthesis of the whole builder at the product size at the ASAP7 slow corner
+with the macros (`make synth-book`, timing-first goal) gives 163,121 cells,
+26,996 flops and 137 `fakeram7_256x256` macros (96 for the order table,
+38 for roots and leaves, 3 for the top table). The tool's estimate after
+layout is 1,152 ps against the 1,667 ps clock. The paths that the
+architecture watches have these slacks before repair: the level loop (the
+root bypass into the leaf choice, `p5_root_reg` to `r1_ptr_reg`) 248.1 ps,
+and the order-stage compare (the bucket rows into the hit registers,
+`s2_hit_*`) 422.8 ps.
+
+| Unit | Cells | Flops | Macros | Worst setup slack before repair (ps) | Worst without the macro pins (ps) |
+|---|---|---|---|---|---|
+| `adm_book_levels` | 57,480 | 7,472 | 38 | -19.7 | 234.7 |
+| `adm_book_orders` | 33,395 | 5,394 | 96 | -1,601.9 | -6.1 |
+| `adm_book_alloc` | 30,365 | 6,457 | 0 | 449.5 | 449.5 |
+| `adm_book_csr` | 19,299 | 3,292 | 0 | 212.9 | 212.9 |
+| `adm_book_publish` | 14,514 | 2,598 | 3 | 255.6 | 255.6 |
+| `adm_book_ingress` | 8,022 | 1,783 | 0 | 333.2 | 333.2 |
+
+The two misses before repair are fan-out, not logic depth. The address of
+an order bank goes to 48 macros and passes a select that the reset sweep
+drives (`u_ingress/sweep_busy_reg` to every bank macro's `addr_in`), and the
+leaf address goes to 20 macros. Synthesis times them with unbuffered wires,
+and its layout estimate, which buffers them, meets the clock. They have not
+been pipelined in the RTL, and the builder has not been laid out.
+
+### Known issues
+
+- The builder is not released. It has no line and branch coverage run, no
+  formal proofs, no layout, no equivalence check and no gate-level run.
+  `make ci` runs its lint, design rules, unit benches, tests and mutants.
+- The order-bank and leaf address paths miss the clock before repair by
+  1,601.9 ps and 19.7 ps on fan-out to the macros' address pins, as the
+  synthesis table shows. The layout estimate meets the clock, but the RTL
+  does not register the macro addresses per macro row.
+- A split still costs one slot of the level stage, so a stream of new
+  levels that each split a leaf runs below one message every two cycles.
+  The specification states that a split may take one more slot.
+- The leaf pool at the product size (1,024 leaves) is never emptied by a
+  test. The pool limits run at 64 leaves.
+- The error window is not modelled cycle by cycle. Tests keep a group's
+  messages in sequence for 72 cycles after a message that finds an error,
+  so the window's other counts (a gap or an old message counted as such
+  instead of `STALE`, order-stage errors of messages behind a level-stage
+  error) are stated in the specification but not checked.
+- The scoreboard places each update at the earliest point of the model's
+  log that fits, so an entry that changes and changes back while the output
+  lags can be sent once more unnoticed. The final values and the owed
+  updates are checked exactly.
+- The throughput test keeps its book sides free of splits, and the
+  performance of a burst of new leaves against the leaf scan is not
+  measured.
+
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL of both blocks, the file lists `adm.f` and `adm_risk.f`, shared include files (`adm_defs.vh`, `adm_risk_defs.vh`), `checkers/` bound checkers (`checkers.f`, `risk_checkers.f`), `macros/` simulation model of the register-file macro |
-| `dv/` | the engine's reference model (`model/`), testbench (`tb/`), top-level tests (`tests/`) and unit benches (`unit/`); the gate's model, testbench and tests (`risk/`); coverage and mutants of both |
+| `rtl/` | RTL of the three blocks, the file lists `adm.f`, `adm_risk.f` and `adm_book.f`, shared include files (`adm_defs.vh`, `adm_risk_defs.vh`, `adm_book_defs.vh`, and `adm_book_hash.vh` with its generator `adm_book_hash.py`), `checkers/` bound checkers (`checkers.f`, `risk_checkers.f`, `book_checkers.f`), `macros/` simulation models of the register-file and single-port RAM macros |
+| `dv/` | the engine's reference model (`model/`), testbench (`tb/`), top-level tests (`tests/`) and unit benches (`unit/`); the gate's model, testbench and tests (`risk/`); the builder's model, testbench, tests, unit benches and end-to-end wrapper (`book/`); coverage of the engine and the gate, and mutants of all three |
 | `formal/` | SymbiYosys proofs of the engine at four groups and of the gate at small sizes |
 | `syn/` | timing constraints and layout settings |
-| `sw/` | C register headers (`adm_regs.h`, `adm_risk_regs.h`) |
+| `sw/` | C register headers (`adm_regs.h`, `adm_risk_regs.h`, `adm_book_regs.h`) |
 | `tools/` | everything that names the simulator, synthesis, the router and the equivalence checker (see `tools/README.rst`) |
 
 ## Building and testing
@@ -418,8 +553,10 @@ The test command is
     make ci
 
 which runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` for
-the engine and `lint-risk`, `elab-risk`, `test-risk`, `coverage-risk`,
-`formal-risk` and `mutants-risk` for the gate. `.ci/run` installs the
+the engine, `lint-risk`, `elab-risk`, `test-risk`, `coverage-risk`,
+`formal-risk` and `mutants-risk` for the gate, and `lint-book`,
+`elab-book`, `test-book-units`, `test-book` and `mutants-book` for the
+builder. `.ci/run` installs the
 Python packages (cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest) and
 then runs it. All twelve steps run in one make call whose `JOBS` slots (the
 core count) are shared through make's jobserver, so the proofs overlap the
