@@ -94,7 +94,7 @@ module adm_book_ingress_checker #(
     return (code >= `BOOK_CODE_DUPLICATE_ID) && (code <= `BOOK_CODE_LEVEL_FULL);
   endfunction
 
-  // Bucket index, written out again from the specification's rule: the
+  // Bucket index written out a second way: the
   // matrix parity, then group bit k into index bit BUCKET_BITS-1-k
   function automatic logic [`BOOK_HASH_W-1:0] reference_hash(
       input logic [63:0] key, input logic [GROUP_W-1:0] owner, input logic [767:0] rows);
