@@ -94,6 +94,13 @@ synth_block_speed = $(SYNTH) --top $(1) -f $(2) $(addprefix -D ,$(3)) --sdc $(4)
 PNR_EXE = $(shell command -v $(PNR))
 pnr_version = $(PNR) -version
 
+# Hold buffers that the timing repair reports having inserted, summed over
+# the flow logs given (after the clock tree and after global routing), or
+# "missing" if no log holds the report
+pnr_hold_buffers = cat $(1) 2>/dev/null | awk '{ \
+	if (match($$0, /Inserted [0-9]+ hold buffers/)) { split(substr($$0, RSTART, RLENGTH), word, " "); total += word[2]; found++ } } \
+	END { print (found ? total : "missing") }'
+
 # Equivalence of a routed netlist to the RTL. The reference is the RTL as
 # word-level cells with the macros as boxes. The checker refuses inputs in its
 # working folder and paths through links, so it runs in the real folder of
