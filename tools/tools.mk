@@ -95,8 +95,7 @@ PNR_EXE = $(shell command -v $(PNR))
 pnr_version = $(PNR) -version
 
 # Hold buffers that the timing repair reports having inserted, summed over
-# the flow logs given (after the clock tree and after global routing), or
-# "missing" if no log holds the report
+# the flow logs given, or "missing" if no log holds the report
 pnr_hold_buffers = cat $(1) 2>/dev/null | awk '{ \
 	if (match($$0, /Inserted [0-9]+ hold buffers/)) { split(substr($$0, RSTART, RLENGTH), word, " "); total += word[2]; found++ } } \
 	END { print (found ? total : "missing") }'
