@@ -36,14 +36,15 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 
-# The whole engine is the only design with an instance_id port. Its ports
-# face the feed handler and the strategy logic, whose registers hang on the
-# chip's clock tree, not on ours, and the chip sees only our clock port. So
-# there the delays count from the clock port, and our own insertion delay
-# shows in the port timing. The units keep the neighbour register.
-set instance_ports [get_ports -quiet {instance_id[*]}]
+# The whole engine takes the same form. Its ports face the feed handler and
+# the strategy logic on the chip's tree, and the chip balances that tree to
+# the insertion delay that our timing model publishes, as it would for any
+# macro. The registers outside our ports then see the clock within the clock
+# uncertainty of our reference flop, and hold repair has no insertion delay
+# to pad the inputs against. The specification states this as a rule for
+# the integrator, with the window the chip must match at each corner.
 set reference {}
-if {$neighbour_clock ne "" && [llength $instance_ports] == 0} {
+if {$neighbour_clock ne ""} {
   set reference [list -reference_pin $neighbour_clock]
 }
 
@@ -73,9 +74,3 @@ set_output_delay -min [expr {-$hold_fast}] -clock clk {*}$reference [all_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
-
-# The instance number is strapped per instance at integration and never
-# changes while the clock runs, so no path from it is timed.
-if {[llength $instance_ports] > 0} {
-  set_false_path -from $instance_ports
-}

@@ -7,19 +7,32 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # Hold takes less uncertainty than setup. Launch and capture share one edge
 # on a hold check, and the period jitter in the setup figure drops out. We
-# keep 25 ps for the skew between our clock port and the registers outside
-# the block, which the layout cannot see.
+# keep 25 ps for the skew between our reference flop (below) and the
+# registers outside the block, which the layout cannot see.
 set_clock_uncertainty -hold 25 [get_clocks clk]
 
 # Port budgets
 #
 # These constraints treat the gate as one block. Its ports face the strategy
-# logic, order entry, the feed and the register bus outside it, whose
-# registers are taken to see the clock when it reaches our clock port. Every
-# delay below counts from that port. Our own clock tree then lies inside the
-# block's share of each path. It delays every output, and the layout must pad
-# the inputs for hold against it.
-#
+# logic, order entry, the feed and the register bus, whose registers hang on
+# the chip's clock tree. The chip balances that tree to the insertion delay
+# that our timing model publishes, as it would for any macro, so those
+# registers see the clock when our own do, within the clock uncertainty. We
+# let the clock pin of one of our flops stand for them, and every delay below
+# counts from it. The insertion delay then follows the corner, and hold
+# repair has none to pad the inputs against. The specification states this
+# as a rule for the integrator, with the window the chip must match at each
+# corner. Before the clock tree is built the clock is ideal and the pin adds
+# nothing. Synthesis has no flops yet and takes the delays from the clock
+# port.
+set reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference [list -reference_pin $pin]
+    break
+  }
+}
+
 # The maximum is the budget outside the block, about a third of the period.
 # It covers the outside flop's clock-to-output on an input, or its setup on
 # an output, plus the wires to it.
@@ -35,10 +48,10 @@ set hold_fast 17
 
 set data_inputs [delete_from_list [all_inputs] $clock_port]
 
-set_input_delay -max $outside_max -clock clk $data_inputs
-set_input_delay -min $clock_to_q_fast -clock clk $data_inputs
-set_output_delay -max $outside_max -clock clk [all_outputs]
-set_output_delay -min [expr {-$hold_fast}] -clock clk [all_outputs]
+set_input_delay -max $outside_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $clock_to_q_fast -clock clk {*}$reference $data_inputs
+set_output_delay -max $outside_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min [expr {-$hold_fast}] -clock clk {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

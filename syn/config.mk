@@ -96,10 +96,4 @@ CORE_UTILIZATION.adm_risk_top = 40
 ifeq ($(UNIT),adm_risk_top)
 export MACRO_PLACEMENT_TCL = $(ADM_HOME)/syn/macro_place.tcl
 export POST_FINAL_REPORT_TCL = $(ADM_HOME)/syn/risk_report.tcl
-
-# The block-level port delays count from the clock port, so hold repair pads
-# every input for the clock insertion delay (about 200 ps at the fast corner)
-# and takes most of the setup slack of the short input paths. Detailed routing
-# then took back up to 39 ps of it, so the gate repairs with a setup margin.
-export SETUP_SLACK_MARGIN = 50
 endif
