@@ -12,6 +12,7 @@ unit_dir = $(abspath $(PNR_DIR)/$(1))
 unit_netlist = $(call unit_dir,$(1))/synth/$(1).v
 unit_results = $(call unit_dir,$(1))/flow/results/asap7/$(1)/base
 unit_reports = $(call unit_dir,$(1))/flow/reports/asap7/$(1)/base
+unit_logs = $(call unit_dir,$(1))/flow/logs/asap7/$(1)/base
 unit_status = $(call unit_dir,$(1))/status
 
 .PHONY: pnr equiv gate-sim $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
@@ -147,6 +148,16 @@ gate-sim-risk: $(RISK_GATE_NETLIST)
 	  || failed=1; \
 	exit $$failed
 
+# Hold buffers of a layout from the repair's own reports in the logs of
+# every stage, appended to a report as "hold_buffers N". The repair runs
+# after the clock tree and after global routing, and the setup repair of the
+# floorplan may fix hold too. It runs as a make call of its own after the
+# flow.
+.PHONY: hold-report
+hold-report:
+	@test -n "$(HOLD_LOG_DIR)" && test -n "$(HOLD_REPORT)"
+	echo "hold_buffers `$(call pnr_hold_buffers,$(wildcard $(HOLD_LOG_DIR)/[0-9]_*.log))`" >> $(HOLD_REPORT)
+
 # Whole engine
 #
 # adm_top at full size, from the same config, SDC and flow as the units. Its
@@ -164,8 +175,9 @@ awk 'BEGIN { bad = "" } \
 	$$1 == "cells" { cells = 1 } \
 	$$1 == "port_delays" { ports = 1; if ($$3 != "0") bad = bad " port_delays:" $$3 } \
 	$$1 == "size" { bad = bad " size:" $$0 } \
+	$$1 == "hold_buffers" { hold = 1; if ($$2 !~ /^[0-9]+$$/) bad = bad " hold_buffers:" $$2 } \
 	$$1 == "crossing" { if ($$4 ~ /^-?[0-9.]+$$/) crossings++; else bad = bad " crossing:" $$2 "/" $$3 } \
-	END { if (!cells || !ports || crossings < 4) bad = bad " incomplete top report"; \
+	END { if (!cells || !ports || !hold || crossings < 4) bad = bad " incomplete top report"; \
 	  print (bad == "" ? "pass" : "fail" bad) }' $(1)
 endef
 
@@ -183,6 +195,8 @@ pnr-top:
 	  UNIT=$(TOP_LAYOUT) ADM_NETLIST=$(call unit_netlist,$(TOP_LAYOUT)) WORK_HOME=$(call unit_dir,$(TOP_LAYOUT))/flow \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
 	  > $(call unit_dir,$(TOP_LAYOUT))/flow.log 2>&1 || { tail -20 $(call unit_dir,$(TOP_LAYOUT))/flow.log; exit 1; }
+	$(MAKE) --no-print-directory hold-report HOLD_LOG_DIR=$(call unit_logs,$(TOP_LAYOUT)) \
+	  HOLD_REPORT=$(call unit_reports,$(TOP_LAYOUT))/6_signoff.rpt
 	layout=`$(call pnr_judge,$(call unit_reports,$(TOP_LAYOUT))/6_signoff.rpt)`; \
 	  top=`$(call top_report_judge,$(call unit_reports,$(TOP_LAYOUT))/6_signoff.rpt)`; \
 	  if [ "$$top" = pass ]; then echo "$$layout"; else echo "$$layout, top report $$top"; fi \
@@ -219,6 +233,7 @@ RISK_PNR_DIR = $(abspath $(PNR_DIR)/risk)
 RISK_NETLIST = $(RISK_PNR_DIR)/synth/$(RISK_TOP).v
 RISK_RESULTS = $(RISK_PNR_DIR)/flow/results/asap7/$(RISK_TOP)/base
 RISK_REPORTS = $(RISK_PNR_DIR)/flow/reports/asap7/$(RISK_TOP)/base
+RISK_LOGS = $(RISK_PNR_DIR)/flow/logs/asap7/$(RISK_TOP)/base
 RISK_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 
 # The gate's own figures must all be there and parse, every path must have
@@ -248,6 +263,7 @@ pnr-risk:
 	  UNIT=$(RISK_TOP) ADM_NETLIST=$(RISK_NETLIST) WORK_HOME=$(RISK_PNR_DIR)/flow \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish \
 	  > $(RISK_PNR_DIR)/flow.log 2>&1 || { tail -20 $(RISK_PNR_DIR)/flow.log; exit 1; }
+	$(MAKE) --no-print-directory hold-report HOLD_LOG_DIR=$(RISK_LOGS) HOLD_REPORT=$(RISK_REPORTS)/6_gate.rpt
 	{ $(call pnr_judge,$(RISK_REPORTS)/6_signoff.rpt); $(call risk_judge,$(RISK_REPORTS)/6_gate.rpt); } | \
 	  awk '{ status = status ($$1 == "pass" ? "" : " " $$0) } END { print (status == "" ? "pass" : substr(status, 2)) }' \
 	  > $(RISK_PNR_DIR)/status

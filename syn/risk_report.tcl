@@ -5,13 +5,12 @@ source [file join [file dirname [info script]] signoff.tcl]
 set block [ord::get_db_block]
 set report [open $::env(REPORTS_DIR)/6_gate.rpt w]
 
-# Size. Hold repair names its buffers hold<N>, which is the only way to tell
-# them from other buffers in the finished layout, so they are counted by name.
+# Size. The hold buffers come from the repair's own report in the flow logs,
+# which the make target adds to this report.
 set standard 0
 set taps 0
 set fill 0
 set macros 0
-set hold_buffers 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set type [$master getType]
@@ -25,9 +24,6 @@ foreach inst [$block getInsts] {
       incr taps
     }
   }
-  if { [string match hold* [$inst getName]] } {
-    incr hold_buffers
-  }
 }
 set core [$block getCoreArea]
 set core_area [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]] }]
@@ -35,7 +31,6 @@ set core_area [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$
 puts $report "cells $standard standard (fill excluded, $taps taps), $fill fill, $macros macros"
 puts $report [format "core_area %.1f um2 (%.2f by %.2f um)" $core_area \
   [ord::dbu_to_microns [$core dx]] [ord::dbu_to_microns [$core dy]]]
-puts $report "hold_buffers $hold_buffers"
 
 # Watched paths
 #

@@ -29,6 +29,9 @@ if { [info exists ::env(UNIT_INSTANCES)] && $::env(UNIT_INSTANCES) ne "" } {
   if { [catch { crossing_report $report $::env(UNIT_INSTANCES) } message] } {
     puts $report "crossing all all failed [string map {\n { }} $message]"
   }
+  if { [catch { hold_split_report $report $::env(UNIT_INSTANCES) } message] } {
+    puts $report "hold_split failed [string map {\n { }} $message]"
+  }
 }
 
 # Clock insertion per corner, earliest and latest register clock pin with the
@@ -49,6 +52,93 @@ foreach corner $::env(CORNERS) {
     puts $report [format "clock_latency %s %.1f %.1f" $corner \
       [tcl::mathfunc::min {*}$early] [tcl::mathfunc::max {*}$late]]
   }
+}
+
+# Clock arrival at the reference flop that the port delays count from, per
+# corner, on its earliest and latest path. The constraints in force are
+# written out to find the flop, and the arrival is read from its clock pin on
+# the expanded clock path of the worst path that it launches. The specification
+# gives these figures to the integrator, who must match them.
+proc reference_clock_pin {} {
+  set path [file join $::env(REPORTS_DIR) 6_reference.sdc]
+  write_sdc $path
+  set file [open $path r]
+  set text [read $file]
+  close $file
+  if { [regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $text line pin] } {
+    return $pin
+  }
+  return ""
+}
+
+proc pin_clock_arrival { pin corner direction } {
+  sta::redirect_string_begin
+  report_checks -from [get_pins $pin] -path_delay $direction -corner $corner \
+    -format full_clock_expanded
+  set text [sta::redirect_string_end]
+  regsub -all {[][\\.^$*+?(){}|]} [string map {\\ {}} $pin] {\\&} quoted
+  if { [regexp -line "^\\s*\[-0-9.\]+\\s+(\[-0-9.\]+)\\s+\[\\^v\]\\s+$quoted\\s" $text line arrival] } {
+    return $arrival
+  }
+  return missing
+}
+
+proc reference_report { report } {
+  set reference [reference_clock_pin]
+  foreach corner $::env(CORNERS) {
+    if { $reference eq "" } {
+      puts $report "reference_latency $corner none"
+    } else {
+      puts $report [format "reference_latency %s %s %s %s" $corner \
+        [pin_clock_arrival $reference $corner min] [pin_clock_arrival $reference $corner max] \
+        [string map {\\ {}} $reference]]
+    }
+  }
+}
+
+if { [catch { reference_report $report } message] } {
+  puts $report "reference_latency failed [string map {\n { }} $message]"
+}
+
+# Worst path from an input port and to an output port per corner and check
+proc port_path_report { report } {
+  set clock_ports {}
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend clock_ports [get_full_name $source]
+    }
+  }
+  set inputs {}
+  foreach port [all_inputs] {
+    if { [get_full_name $port] ni $clock_ports } {
+      lappend inputs $port
+    }
+  }
+  foreach corner $::env(CORNERS) {
+    foreach {check direction} {setup max hold min} {
+      foreach {side ports} [list input [list -from $inputs] output [list -to [all_outputs]]] {
+        set ends [find_timing_paths {*}$ports -path_delay $direction -corner $corner \
+          -group_path_count 1]
+        set end ""
+        foreach path_end $ends {
+          if { $end eq "" || [get_property $path_end slack] < [get_property $end slack] } {
+            set end $path_end
+          }
+        }
+        if { $end eq "" } {
+          puts $report "port_slack $corner $check $side none"
+        } else {
+          puts $report [format "port_slack %s %s %s %.1f %s %s" $corner $check $side \
+            [get_property $end slack] [get_full_name [get_property $end startpoint]] \
+            [get_full_name [get_property $end endpoint]]]
+        }
+      }
+    }
+  }
+}
+
+if { [catch { port_path_report $report } message] } {
+  puts $report "port_slack failed [string map {\n { }} $message]"
 }
 
 # Signal nets with two or more pins and no wire

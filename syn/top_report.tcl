@@ -1,14 +1,14 @@
 # Figures of a whole top: its size, its port delays and the worst path
 # between two units
 
-# Standard cells without fill (well taps among them), the macros, the hold
-# buffers that the repair inserted (named hold<n>) and the core area
+# Standard cells without fill (well taps among them), the macros and the
+# core area. The hold buffers come from the repair's own report in the flow
+# logs, which the make target adds to this report.
 proc size_report { report } {
   set block [ord::get_db_block]
   set cells 0
   set fill 0
   set macros 0
-  set hold 0
   set taps 0
   foreach inst [$block getInsts] {
     set master [$inst getMaster]
@@ -21,9 +21,6 @@ proc size_report { report } {
       if { [$master getType] eq "CORE_WELLTAP" || [string match TAPCELL* [$master getName]] } {
         incr taps
       }
-      if { [regexp {^hold[0-9]+$} [$inst getName]] } {
-        incr hold
-      }
     }
   }
   set core [$block getCoreArea]
@@ -31,10 +28,98 @@ proc size_report { report } {
   puts $report "taps $taps"
   puts $report "fill $fill"
   puts $report "macros $macros"
-  puts $report "hold_buffers $hold"
   puts $report [format "core_area %.1f %.1f %.1f" [ord::dbu_to_microns [$core dx]] \
     [ord::dbu_to_microns [$core dy]] \
     [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]] }]]
+}
+
+# Hold buffers by the register they pad
+#
+# The finished layout does not say which buffers the hold repair added, only
+# their names do (hold<n>), so this split goes by name. Its total is printed
+# beside it to be compared with the repair's own count. Synthesis keeps the
+# unit in the names of registers only, so a buffer belongs to the unit of the
+# nearest register or macro downstream of it (or to an output port), and it
+# pads a port path when the nearest start point upstream is an input port
+# rather than a register. Each line reads
+#   hold_split UNIT FROM_REGISTERS FROM_PORTS
+proc is_hold_buffer { inst } {
+  return [regexp {^hold[0-9]+$} [$inst getName]]
+}
+
+proc is_state { inst } {
+  set master [$inst getMaster]
+  return [expr { [$master isBlock] || [$master isSequential] }]
+}
+
+# Nearest register, macro or port from a net, downstream or upstream
+proc nearest_end { net downstream units } {
+  set queue [list $net]
+  set seen [dict create $net 1]
+  while { [llength $queue] > 0 && [dict size $seen] < 400 } {
+    set queue [lassign $queue net]
+    foreach bterm [$net getBTerms] {
+      if { [$bterm getIoType] eq [expr { $downstream ? "OUTPUT" : "INPUT" }] } {
+        return port
+      }
+    }
+    foreach iterm [$net getITerms] {
+      if { $downstream ? ![$iterm isInputSignal] : ![$iterm isOutputSignal] } {
+        continue
+      }
+      set inst [$iterm getInst]
+      if { [is_state $inst] } {
+        set unit [unit_of_name [$inst getName] $units]
+        return [expr { $unit eq "" ? "top" : $unit }]
+      }
+      foreach next [$inst getITerms] {
+        if { $downstream ? ![$next isOutputSignal] : ![$next isInputSignal] } {
+          continue
+        }
+        set other [$next getNet]
+        if { $other ne "NULL" && ![dict exists $seen $other] } {
+          dict set seen $other 1
+          lappend queue $other
+        }
+      }
+    }
+  }
+  return unknown
+}
+
+proc pin_net { inst output } {
+  foreach iterm [$inst getITerms] {
+    if { $output ? [$iterm isOutputSignal] : [$iterm isInputSignal] } {
+      return [$iterm getNet]
+    }
+  }
+  return NULL
+}
+
+proc hold_split_report { report units } {
+  set names [concat $units top port unknown]
+  foreach name $names {
+    dict set from_registers $name 0
+    dict set from_ports $name 0
+  }
+  set named 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    if { ![is_hold_buffer $inst] } {
+      continue
+    }
+    incr named
+    set load [nearest_end [pin_net $inst 1] 1 $units]
+    set start [nearest_end [pin_net $inst 0] 0 $units]
+    if { $start eq "port" } {
+      dict incr from_ports $load
+    } else {
+      dict incr from_registers $load
+    }
+  }
+  puts $report "hold_named $named"
+  foreach name $names {
+    puts $report "hold_split $name [dict get $from_registers $name] [dict get $from_ports $name]"
+  }
 }
 
 # Worst path between two units of a top, per corner and check
