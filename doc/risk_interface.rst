@@ -830,6 +830,46 @@ While ``rst`` is high every TREADY and TVALID of the gate, ``awready``,
 low. A transfer offered in the first cycle after reset is accepted and
 handled normally.
 
+Clock integration
+-----------------
+
+The port timing of the gate counts from the clock at its own registers, not
+at its ``clk`` pin, as for any hard macro. The chip's clock tree must
+therefore be balanced to the gate's clock insertion delay, which the gate's
+timing model publishes. Every register outside the gate that drives one of
+its inputs or takes one of its outputs must see each clock edge within 25 ps
+of the gate's reference register, which is one of its own registers. The
+25 ps are the clock uncertainty on hold. On setup they are half of the 50 ps
+uncertainty, and the other half is jitter.
+
+The figures of the reference layout (``make pnr-risk``) are below. Those of
+a delivered layout come with its timing model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Gate registers, earliest to latest (ps)
+     - Reference register, early and late (ps)
+     - Outside registers must see the clock within (ps)
+   * - Slow (WC)
+     - 273.7 to 337.8
+     - 287.1 and 316.4
+     - 262.1 to 341.4
+   * - Fast (BC)
+     - 163.8 to 209.6
+     - 173.1 and 191.8
+     - 148.1 to 216.8
+
+Within that window every path through a port has 550 ps outside the gate at
+the slow corner: from the outside register's clock edge to the input pin, or
+from the output pin to the outside register's setup time. A path from an
+input to an output with no register between, such as the one from
+``s_axis_exec_tvalid`` to ``s_axis_order_tready``, has both budgets. The
+outside registers must have a clock-to-output of at least 32 ps and a hold
+time of at most 17 ps at the fast corner. ``kill_in`` is asynchronous and
+goes only to its synchronizer, so it has no timing relation to ``clk``.
+
 Performance
 -----------
 

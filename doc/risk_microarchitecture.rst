@@ -437,14 +437,15 @@ the middle one, and the slot banks the rest. Both tables are read in the read
 stage and registered in fetch, with a whole cycle for the wires, so we did
 not give each unit columns of its own.
 
-The port delays count from the clock port, so hold repair pads every input
-for the clock insertion delay (up to about 180 ps at the fast corner). With
-no setup margin the padding used up the setup slack of the short input
-paths, and after detailed routing the path from ``s_axis_order_tdata`` into
-the intake's format register missed the slow corner by 4.9 ps. The gate
-therefore repairs with a 50 ps setup margin. With the margin the repair
-also added far fewer hold buffers, about 9,200 against about 17,000 without
-it (``make pnr-risk``).
+The port delays count from the clock pin of one of the gate's flops, which
+stands for the registers outside the gate on the chip's balanced tree (the
+specification's clock integration rule). An earlier layout counted them from
+the clock port, so hold repair padded every input for the clock insertion
+delay (up to about 180 ps at the fast corner). That padding used up the
+setup slack of the short input paths, and the repair needed a 50 ps setup
+margin to keep detailed routing from taking it back. From the reference
+flop the repair added 2,172 hold buffers, against 9,219 before, and the
+layout met both corners with no setup margin (``make pnr-risk``).
 
 Every data port must start or end a timed path at its minimum and its
 maximum delay, and the gate report fails the layout otherwise. The ports

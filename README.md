@@ -317,28 +317,49 @@ The gate is laid out whole at full size (16 groups, 1,024 slots, its 16
 macros) by `make pnr-risk`: synthesis with the timing-first goal, then the
 router under the stock flow from `syn/config.mk` and `syn/adm_risk.sdc` at
 the slow and fast corners. The macros stand in three columns with every pin
-on a routing track. The gate's ports face the strategy, order entry, the
-feed and the register bus, so its port delays count from its clock port, and
-hold repair pads the inputs against the clock insertion delay. The repair
-therefore keeps 50 ps of setup margin, so that detailed routing cannot take
-back the slack of the short input paths. The first layout without that
-margin missed the slow corner by 4.9 ps on such a path. `make equiv-risk`
-proves the routed netlist equal to the RTL, macros compared at their pins.
+on a routing track. `make equiv-risk` proves the routed netlist equal to the
+RTL, macros compared at their pins.
 
-| Figure | Slow corner (WC) | Fast corner (BC) |
+The gate's ports face the strategy, order entry, the feed and the register
+bus. On the chip the clock tree is balanced to the gate's insertion delay,
+as for any macro, so the registers on the other side of a port see the
+clock at about the time ours do. The SDC therefore counts the port delays
+from the clock pin of one of the gate's flops (`u_check.burst_reg[0]` in
+this layout), with the skew to the outside registers in the clock
+uncertainty, as the engine's units do. The specification (Clock
+integration) gives the integrator the window that the chip must match at
+each corner. The previous layout counted from the clock port with the
+outside clock ideal, so hold repair padded every input by the gate's own
+insertion delay, and the repair needed 50 ps of setup margin to survive
+detailed routing. From the reference flop the layout met both corners at the
+first attempt with no setup margin, and the margin is gone. The table gives
+both layouts of `make pnr-risk`.
+
+| Figure | WC, clock port | WC, reference flop | BC, clock port | BC, reference flop |
+|---|---|---|---|---|
+| Worst setup / hold slack (ps) | 100.6 / 56.6 | 143.1 / 36.1 | 320.5 / 11.8 | 313.9 / 13.3 |
+| Worst path through a port, setup / hold (ps) | not reported | 143.1 / 36.1 | not reported | 313.9 / 14.3 |
+| Decide loop, decide stage into the exposure state, setup / hold (ps) | 437.0 / 261.0 | 417.1 / 278.1 | 1,035.3 / 112.9 | 1,037.0 / 109.1 |
+| Exposure read into prepare, setup / hold (ps) | 210.4 / 121.4 | 239.1 / 99.1 | 686.3 / 45.6 | 684.8 / 29.7 |
+| Clock insertion delay (ps) | 230.5 to 289.8 | 273.7 to 337.8 | 134.4 to 179.3 | 163.8 to 209.6 |
+| Clock at the reference flop, early and late (ps) | | 287.1 and 316.4 | | 173.1 and 191.8 |
+
+| Figure (`make pnr-risk`) | Clock port, 50 ps setup margin | Reference flop, no margin |
 |---|---|---|
-| Worst setup / hold slack (ps) | 100.6 / 56.6 | 320.5 / 11.8 |
-| Decide loop, decide stage into the exposure state, setup / hold (ps) | 437.0 / 261.0 | 1,035.3 / 112.9 |
-| Exposure read into prepare, setup / hold (ps) | 210.4 / 121.4 | 686.3 / 45.6 |
-| Clock insertion delay (ps) | 230.5 to 289.8 | 134.4 to 179.3 |
+| Cells after synthesis | 116,136 | 116,136 |
+| Standard cells after layout, fill excluded | 146,951 | 138,096 |
+| Hold buffers | 9,219 (counted by name) | 2,172 (repair's report) |
+| Taps | 9,020 | 9,020 |
+| Core | 232.47 by 232.20 um (53,979.5 um², 40%) | the same |
+| Equivalence of the routed netlist (`make equiv-risk`) | proved in 109 s | proved in 118 s |
 
-Synthesis for the layout gives 116,136 cells. After layout there are
-146,951 standard cells (fill excluded), of which 9,020 are taps and 9,219
-hold buffers, and the 16 macros, on a core of 232.47 by 232.20 um
-(53,979.5 um², 40% utilization). Every net is routed with no router DRC
-violation, and every port carries a minimum and a maximum delay. The
-figures are from `make pnr-risk`, and `make equiv-risk` proved the routed
-netlist equal to the RTL in 109 s.
+The hold buffers are now the sum of what the repair reports having inserted
+in the logs of the flow (100 in the floorplan's repair, 1,711 after the
+clock tree and 361 after global routing), not a count of the names it gives
+them. Every net is routed with no router DRC violation, and every port
+carries a minimum and a maximum delay. The worst path through a port at the
+slow corner runs from `rst` to `s_axil_arready` with no register, and the
+worst hold path from `s_axil_wdata[19]` into the register unit.
 
 The netlist of `make synth-risk` also runs in the simulator from unknown
 values, with the register-file model behind its macros. The times are wall
@@ -353,17 +374,16 @@ clock on a machine shared with other jobs, and the whole of
 
 ### Known issues
 
-- The fast-corner hold slack of the gate's layout is 11.8 ps. Most of its
-  9,219 hold buffers pad the inputs against the clock insertion delay,
-  because the port delays count from the clock port.
-- The worst slow-corner setup path of the gate's layout runs from
-  `s_axis_exec_tvalid` to `s_axis_order_tready` with no register, through
-  the choice between the two input streams. The specification states it,
-  and it meets the 550 ps budgets at both ends, but the integrator must time
-  it.
-- The layout reports of the gate and of the whole engine count hold
-  buffers by the name that the repair gives them, so a change of that name
-  would give a count of 0.
+- The gate's port timing holds only on a chip whose clock tree reaches the
+  registers outside the gate within the window of the specification's clock
+  integration rule (262.1 to 341.4 ps at the slow corner and 148.1 to
+  216.8 ps at the fast one in this layout). A chip that clocks them from an
+  unbalanced point sees the insertion delay again on every port path.
+- The worst slow-corner setup path of the gate's layout runs from `rst` to
+  `s_axil_arready` with no register (143.1 ps), and the paths from each
+  stream's valid to the other's ready have none either. The specification
+  states them, and they meet the 550 ps budgets at both ends, but the
+  integrator must time them.
 - With the default synthesis goal the slack before repair of the exposure,
   register and slot units came out between -49 ps and -11 ps, and two RTL
   attempts at prepare (one-hot picks in the slot unit, folded negations in
@@ -392,10 +412,13 @@ clock on a machine shared with other jobs, and the whole of
   saturating adjustments take the same kill path but are not raced against
   the write at the ports.
 - In the simulator, a function called from an assertion that reads module
-  signals directly, not through its arguments, saw the values after the
-  clock edge and gave false failures. The gate's stage checker passes every
-  value as an argument. The older checkers of both blocks have not been
-  searched for the pattern.
+  signals directly, not through its arguments, sees the values after the
+  clock edge and gives false failures. All 17 bound checkers of both blocks
+  were searched for the pattern. They declare 20 functions (in the
+  exposure, stage, top and scheduler checkers and the include of slot
+  records), and every one reads only its arguments, its own variables and
+  constants, so none was found and none rewritten. A new checker must pass
+  every value as an argument.
 - A slot that held an order before a reset must not be reused until that
   order's end has come back, which the gate cannot check. The specification
   states the rule for the strategy.
