@@ -260,6 +260,17 @@ hold what the new checker and tests found.
        uncertainty, and the script that lifted the cap on hold buffers is
        gone.
      - ``make pnr`` (cells before and after in the README)
+   * - The whole-engine layout counted its port delays from the clock port
+       with the outside clock ideal, so hold repair padded every input by
+       the engine's insertion delay (172 to 219 ps at the fast corner): 43,948
+       hold buffers, 18% of the cells, and the worst slow-corner setup path
+       an input behind about 40 of them.
+     - medium
+     - The chip balances its tree to the engine's insertion delay, as for any
+       macro, so the top's port delays count from one of its flops as the
+       units' do. The specification states the window that the chip must
+       match at each corner.
+     - ``make pnr-top`` (31,148 hold buffers, figures in the README)
    * - Mutants M21, M31 and M32 survived with no finished proof, so with the
        two waivers five rows were neither killed nor proved, and
        ``make mutants`` still passed.
@@ -279,10 +290,10 @@ The gate's plan was reviewed before any of its RTL was written, by a reader
 who had not written it, in ordinary operation, at limits, errors and mode
 changes, and against the budgets (G1 to G5). Its specification and
 microarchitecture were then reviewed in the same way by another reader who
-had written neither, with the plan's fixes in place. The last two rows came
-up later, in the gate's port-level kill tests and in its layout. Severity is
-high where a wrong order passes, a correct one is rejected, a message is
-lost, or a target cannot be met.
+had written neither, with the plan's fixes in place. The last three rows
+came up later, in the gate's port-level kill tests and in its layout.
+Severity is high where a wrong order passes, a correct one is rejected, a
+message is lost, or a target cannot be met.
 
 .. list-table::
    :header-rows: 1
@@ -422,3 +433,12 @@ lost, or a target cannot be met.
        the other stream's valid within the cycle.
      - ``make pnr-risk`` times the path within the port budgets at both
        ends.
+   * - The gate's layout counted its port delays from the clock port with
+       the outside clock ideal, so hold repair padded every input by the
+       gate's insertion delay, and only a 50 ps setup margin in the repair
+       kept detailed routing from failing the short input paths.
+     - medium
+     - As in the engine, the port delays count from one of the gate's flops,
+       the specification states the window that the chip must match, and
+       the setup margin is gone.
+     - ``make pnr-risk`` (2,172 hold buffers, figures in the README)

@@ -780,6 +780,44 @@ outputs listed under Ports are low. A transfer offered in the first cycle
 after ``rst`` falls is accepted and handled normally, on s_axis and on
 s_axil alike. An update whose head was accepted before reset is forgotten.
 
+Clock integration
+-----------------
+
+The port timing of the block counts from the clock at its own registers,
+not at its ``clk`` pin, as for any hard macro. The chip's clock tree must
+therefore be balanced to the block's clock insertion delay, which the
+block's timing model publishes. Every register outside the block that drives
+one of its inputs or takes one of its outputs must see each clock edge
+within 25 ps of the block's reference register, which is one of its own
+registers. The 25 ps are the clock uncertainty on hold. On setup they are
+half of the 50 ps uncertainty, and the other half is jitter.
+
+The figures of the reference layout (``make pnr-top``) are below. Those of
+a delivered layout come with its timing model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Block registers, earliest to latest (ps)
+     - Reference register, early and late (ps)
+     - Outside registers must see the clock within (ps)
+   * - Slow (WC)
+     - 279.8 to 340.5
+     - 295.9 and 325.0
+     - 270.9 to 350.0
+   * - Fast (BC)
+     - 160.1 to 207.4
+     - 176.4 and 194.3
+     - 151.4 to 219.3
+
+Within that window every path through a port has 550 ps outside the block
+at the slow corner: from the outside register's clock edge to the input pin,
+or from the output pin to the outside register's setup time. The outside
+registers must have a clock-to-output of at least 32 ps and a hold time of
+at most 17 ps at the fast corner. ``instance_id`` is timed like the other
+inputs, although it must be static.
+
 Performance
 -----------
 

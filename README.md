@@ -156,37 +156,81 @@ register-file macros) with the flow, config and SDC of the units, and
 `make equiv-top` proves the routed netlist equal to its RTL. The seven store
 macros stand in one column at the left of the core and the 21 conflate
 macros in three columns at the right, each with its pins on the routing
-tracks. The engine's ports face the feed handler and the strategy logic,
-whose registers hang on the chip's clock tree and not on ours, so for the
-top the SDC counts the port delays from the clock port. The units keep the
-neighbour register.
+tracks.
 
-| Figure (`make pnr-top`) | Slow corner (WC) | Fast corner (BC) |
+The engine's ports face the feed handler and the strategy logic. On the chip
+the clock tree is balanced to the engine's insertion delay, as for any
+macro, so the registers on the other side of a port see the clock at about
+the time ours do. The SDC therefore counts the top's port delays from the
+clock pin of one of its flops (`u_conflate.a_group_reg[0]` in this layout),
+as it does for the units, with the skew to the outside registers in the
+clock uncertainty. The specification (Clock integration) gives the
+integrator the window that the chip must match at each corner. The previous
+layout counted from the clock port with the outside clock ideal, so hold
+repair padded every input by the engine's own insertion delay. The tables
+give both layouts of `make pnr-top`.
+
+| Figure | WC, clock port | WC, reference flop | BC, clock port | BC, reference flop |
+|---|---|---|---|---|
+| Worst setup / hold slack (ps) | 39.1 / 60.7 | 114.4 / 34.7 | 302.3 / 14.3 | 326.3 / 14.4 |
+| Worst path through a port, setup / hold (ps) | 39.1 / not reported | 138.6 / 34.7 | not reported | 326.3 / 18.8 |
+| Worst setup / hold slack between two units (ps) | 191.1 / 60.7 | 280.5 / 72.7 | 935.6 / 15.5 | 980.1 / 17.7 |
+| Clock insertion delay (ps) | 287.2 to 360.8 | 279.8 to 340.5 | 171.9 to 218.7 | 160.1 to 207.4 |
+| Clock at the reference flop, early and late (ps) | | 295.9 and 325.0 | | 176.4 and 194.3 |
+
+| Figure (`make pnr-top`) | Clock port | Reference flop |
 |---|---|---|
-| Worst setup / hold slack (ps) | 39.1 / 60.7 | 302.3 / 14.3 |
-| Worst setup slack between two units (ps) | 191.1 (`u_net_outright` to `u_qual`) | 935.6 (`u_net_outright` to `u_qual`) |
-| Worst hold slack between two units (ps) | 60.7 (`u_net_outright` to `u_qual`) | 15.5 (`u_net_spread` to `u_qual`) |
-| Clock insertion delay (ps) | 287.2 to 360.8 | 171.9 to 218.7 |
+| Cells after synthesis | 171,167 | 171,229 |
+| Standard cells after layout, fill excluded | 247,478 | 233,558 |
+| Hold buffers | 43,948 (counted by name) | 31,148 (repair's report) |
+| Taps | 16,942 | 16,942 |
+| Core | 332.3 by 332.1 um (110,362 um², 30%) | 332.4 by 332.1 um (110,380 um², 30%) |
+| Equivalence of the routed netlist (`make equiv-top`) | proved in 101 s | proved in 94 s, and in 182 s on a second run of the same layout |
 
-Synthesis for this layout gives 171,167 cells. After layout there are
-247,478 standard cells (fill excluded), of which 16,942 are taps and 43,948
-hold buffers, on a core of 332.3 by 332.1 um (110,362 um², 30%
-utilization). Every net is routed with no router DRC violation, and every
-port carries a minimum and a maximum delay. `make equiv-top` proved the
-routed netlist equal to the RTL in 101 s.
+The worst slow-corner setup path is now the adder stage of the outright
+lane (114.4 ps), and the worst one through a port runs from `rst` to
+`s_axil_bvalid` with no register. The worst paths between two units run
+from `u_net_outright` to `u_qual` at both corners. Every net is routed with
+no router DRC violation, and every port carries a minimum and a maximum
+delay. `instance_id` is now timed like the other inputs, where it had been
+a false path.
+
+The hold buffers are the sum of what the repair reports having inserted
+(29,791 after the clock tree and 1,357 after global routing). The split
+below goes by the names the repair gives them, which add up to the same
+31,148. A buffer counts for the unit of the nearest register or macro
+downstream of it, and for a port path when the nearest start point upstream
+is an input port. Only 40 buffers now pad input paths, and 57 pad paths to
+the outputs. The rest pad short register-to-register paths, which need the
+25 ps hold uncertainty and the 25 ps repair margin of the top beyond a
+flop's clock-to-output. That padding is a separate matter and is left as
+it is. It takes 9,586 buffers in `u_net_spread` and 8,158 in the two lanes
+of `u_net_outright`, more than the unit layouts (about 5,100 and 3,200 a
+lane), which repair with a 15 ps margin.
+
+| Unit the buffers feed | From registers | From input ports |
+|---|---|---|
+| `u_net_spread` | 9,586 | 0 |
+| `u_net_outright` (two lanes) | 8,158 | 0 |
+| `u_store` | 5,559 | 0 |
+| `u_conflate` | 2,678 | 0 |
+| `u_qual` | 1,522 | 0 |
+| `u_sched` | 1,504 | 0 |
+| `u_ingress` | 1,077 | 17 |
+| `u_csr` | 975 | 15 |
+| output ports | 49 | 8 |
 
 ### Known issues
 
-- The whole-engine layout counts the port delays from the clock port, so
-  hold repair pads every input against the clock insertion delay (172 to
-  219 ps at the fast corner). That padding makes the worst slow-corner
-  setup path an input path (`s_axis_tdata[4]` into
-  `u_ingress.event_state_reg[0]`, 39.1 ps, behind about 40 buffers) and
-  adds most of the 43,948 hold buffers, 18% of the cells.
-- In the whole-engine layout the register clock pins spread over 46.8 ps at
+- The engine's port timing holds only on a chip whose clock tree reaches
+  the registers outside the engine within the window of the specification's
+  clock integration rule (270.9 to 350.0 ps at the slow corner and 151.4 to
+  219.3 ps at the fast one in this layout). A chip that clocks them from an
+  unbalanced point sees the insertion delay again on every port path.
+- In the whole-engine layout the register clock pins spread over 47.3 ps at
   the fast corner, more than the 25 ps of hold uncertainty that the unit
   layouts allow for the neighbour register. The paths between units still
-  meet hold there (15.5 ps at the worst), but the unit figures hold only for
+  meet hold there (17.7 ps at the worst), but the unit figures hold only for
   a top whose trees are balanced as well as this one.
 - The service bound for any weights is not proved unbounded, after two
   attempts. At four groups the launcher is proved to follow the walk on
@@ -212,6 +256,8 @@ routed netlist equal to the RTL in 101 s.
 - Hold repair still adds about 5,100 buffers to `adm_net_spread` and 3,200
   to the outright lane, on short register-to-register paths that need
   40 ps (uncertainty and repair margin) beyond the flop's clock-to-output.
+  In the whole-engine layout, with its 25 ps repair margin, the same paths
+  take 9,586 and 8,158 (both lanes) of its 31,148 hold buffers.
 - `make synth` reports negative setup slack before repair on the adder stage
   of the outright lane (-58 ps) and in conflate (-42 ps). The tool's layout
   estimate meets the clock with 16 ps, and after layout the outright lane
