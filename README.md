@@ -132,18 +132,23 @@ RTL. The layout config and scripts have since gained the settings of the
 whole-engine and whole-gate layouts, which leave every unit's settings as
 they were. On the final config `make pnr-adm_qual` gave the figures of the
 table again exactly, and so did `make pnr-adm_store` once the whole-engine
-settings were in. The other six units were not run again.
+settings were in. `adm_conflate` and `adm_csr` also have an `instance_id`
+port, which the SDC had taken as the mark of the whole engine, so these two
+units had counted their port delays from the clock port with `instance_id`
+untimed. They now take the reference flop like the other units and were laid
+out and checked again, and their rows give the new run. The other four units
+were not run again.
 
 | Unit | Cells before | Cells after synthesis | Cells after layout | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|---|---|
 | `adm_qual` | 14,541 | 5,597 | 9,018 | 131.1 / 33.3 | 627.0 / 14.7 |
-| `adm_csr` | 23,318 | 17,501 | 19,047 | 106.9 / 29.9 | 312.7 / 14.8 |
+| `adm_csr` | 23,318 | 17,373 | 18,905 | 110.6 / 29.3 | 316.2 / 14.7 |
 | `adm_ingress` | 11,979 | 7,482 | 8,879 | 118.6 / 35.1 | 316.8 / 15.2 |
 | `adm_sched` | 26,305 | 17,979 | 20,202 | 124.5 / 24.8 | 605.8 / 13.7 |
 | `adm_net_spread` | 82,588 | 37,960 | 49,655 | 201.0 / 42.8 | 661.3 / 10.9 |
 | `adm_net_outright_lane` | 52,550 | 25,444 | 33,132 | 211.4 / 26.9 | 724.4 / 13.5 |
 | `adm_store` | 47,298 | 25,699 | 34,846 | 288.3 / 28.6 | 689.7 / 14.4 |
-| `adm_conflate` | 48,325 | 16,248 | 31,274 | 360.0 / 39.1 | 450.9 / 12.6 |
+| `adm_conflate` | 48,325 | 16,248 | 30,783 | 376.3 / 42.2 | 449.2 / 14.3 |
 
 The synthesized netlist of `make synth` leaves reset with every control
 output known when started from unknown values, and passes
@@ -261,7 +266,7 @@ lane), which repair with a 15 ps margin.
 - `make synth` reports negative setup slack before repair on the adder stage
   of the outright lane (-58 ps) and in conflate (-42 ps). The tool's layout
   estimate meets the clock with 16 ps, and after layout the outright lane
-  meets it with 211.4 ps and conflate with 360.0 ps.
+  meets it with 211.4 ps and conflate with 376.3 ps.
 - A group is loading for seven cycles after its grant and a slot is six, so
   a group is never granted in two consecutive slots and a weight share above
   one half cannot be given.
