@@ -205,8 +205,9 @@ The hold buffers are the sum of what the repair reports having inserted
 below goes by the names the repair gives them, which add up to the same
 31,148. A buffer counts for the unit of the nearest register or macro
 downstream of it, and for a port path when the nearest start point upstream
-is an input port. Only 40 buffers now pad input paths, and 57 pad paths to
-the outputs. The rest pad short register-to-register paths, which need the
+is an input port. Only 40 buffers now pad paths from input ports (8 of them
+on the way to an output), and 49 more pad register paths to the outputs.
+The rest pad short register-to-register paths, which need the
 25 ps hold uncertainty and the 25 ps repair margin of the top beyond a
 flop's clock-to-output. That padding is a separate matter and is left as
 it is. It takes 9,586 buffers in `u_net_spread` and 8,158 in the two lanes
