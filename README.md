@@ -133,18 +133,23 @@ RTL. The layout config and scripts have since gained the settings of the
 whole-engine and whole-gate layouts, which leave every unit's settings as
 they were. On the final config `make pnr-adm_qual` gave the figures of the
 table again exactly, and so did `make pnr-adm_store` once the whole-engine
-settings were in. The other six units were not run again.
+settings were in. `adm_conflate` and `adm_csr` also have an `instance_id`
+port, which the SDC had taken as the mark of the whole engine, so these two
+units had counted their port delays from the clock port with `instance_id`
+untimed. They now take the reference flop like the other units and were laid
+out and checked again, and their rows give the new run. The other four units
+were not run again.
 
 | Unit | Cells before | Cells after synthesis | Cells after layout | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|---|---|
 | `adm_qual` | 14,541 | 5,597 | 9,018 | 131.1 / 33.3 | 627.0 / 14.7 |
-| `adm_csr` | 23,318 | 17,501 | 19,047 | 106.9 / 29.9 | 312.7 / 14.8 |
+| `adm_csr` | 23,318 | 17,373 | 18,905 | 110.6 / 29.3 | 316.2 / 14.7 |
 | `adm_ingress` | 11,979 | 7,482 | 8,879 | 118.6 / 35.1 | 316.8 / 15.2 |
 | `adm_sched` | 26,305 | 17,979 | 20,202 | 124.5 / 24.8 | 605.8 / 13.7 |
 | `adm_net_spread` | 82,588 | 37,960 | 49,655 | 201.0 / 42.8 | 661.3 / 10.9 |
 | `adm_net_outright_lane` | 52,550 | 25,444 | 33,132 | 211.4 / 26.9 | 724.4 / 13.5 |
 | `adm_store` | 47,298 | 25,699 | 34,846 | 288.3 / 28.6 | 689.7 / 14.4 |
-| `adm_conflate` | 48,325 | 16,248 | 31,274 | 360.0 / 39.1 | 450.9 / 12.6 |
+| `adm_conflate` | 48,325 | 16,248 | 30,783 | 376.3 / 42.2 | 449.2 / 14.3 |
 
 The synthesized netlist of `make synth` leaves reset with every control
 output known when started from unknown values, and passes
@@ -157,37 +162,82 @@ register-file macros) with the flow, config and SDC of the units, and
 `make equiv-top` proves the routed netlist equal to its RTL. The seven store
 macros stand in one column at the left of the core and the 21 conflate
 macros in three columns at the right, each with its pins on the routing
-tracks. The engine's ports face the feed handler and the strategy logic,
-whose registers hang on the chip's clock tree and not on ours, so for the
-top the SDC counts the port delays from the clock port. The units keep the
-neighbour register.
+tracks.
 
-| Figure (`make pnr-top`) | Slow corner (WC) | Fast corner (BC) |
+The engine's ports face the feed handler and the strategy logic. On the chip
+the clock tree is balanced to the engine's insertion delay, as for any
+macro, so the registers on the other side of a port see the clock at about
+the time ours do. The SDC therefore counts the top's port delays from the
+clock pin of one of its flops (`u_conflate.a_group_reg[0]` in this layout),
+as it does for the units, with the skew to the outside registers in the
+clock uncertainty. The specification (Clock integration) gives the
+integrator the window that the chip must match at each corner. The previous
+layout counted from the clock port with the outside clock ideal, so hold
+repair padded every input by the engine's own insertion delay. The tables
+give both layouts of `make pnr-top`.
+
+| Figure | WC, clock port | WC, reference flop | BC, clock port | BC, reference flop |
+|---|---|---|---|---|
+| Worst setup / hold slack (ps) | 39.1 / 60.7 | 114.4 / 34.7 | 302.3 / 14.3 | 326.3 / 14.4 |
+| Worst path through a port, setup / hold (ps) | 39.1 / not reported | 138.6 / 34.7 | not reported | 326.3 / 18.8 |
+| Worst setup / hold slack between two units (ps) | 191.1 / 60.7 | 280.5 / 72.7 | 935.6 / 15.5 | 980.1 / 17.7 |
+| Clock insertion delay (ps) | 287.2 to 360.8 | 279.8 to 340.5 | 171.9 to 218.7 | 160.1 to 207.4 |
+| Clock at the reference flop, early and late (ps) | | 295.9 and 325.0 | | 176.4 and 194.3 |
+
+| Figure (`make pnr-top`) | Clock port | Reference flop |
 |---|---|---|
-| Worst setup / hold slack (ps) | 39.1 / 60.7 | 302.3 / 14.3 |
-| Worst setup slack between two units (ps) | 191.1 (`u_net_outright` to `u_qual`) | 935.6 (`u_net_outright` to `u_qual`) |
-| Worst hold slack between two units (ps) | 60.7 (`u_net_outright` to `u_qual`) | 15.5 (`u_net_spread` to `u_qual`) |
-| Clock insertion delay (ps) | 287.2 to 360.8 | 171.9 to 218.7 |
+| Cells after synthesis | 171,167 | 171,229 |
+| Standard cells after layout, fill excluded | 247,478 | 233,558 |
+| Hold buffers | 43,948 (counted by name) | 31,148 (repair's report) |
+| Taps | 16,942 | 16,942 |
+| Core | 332.3 by 332.1 um (110,362 um², 30%) | 332.4 by 332.1 um (110,380 um², 30%) |
+| Equivalence of the routed netlist (`make equiv-top`) | proved in 101 s | proved in 94 s, and in 182 s on a second run of the same layout |
 
-Synthesis for this layout gives 171,167 cells. After layout there are
-247,478 standard cells (fill excluded), of which 16,942 are taps and 43,948
-hold buffers, on a core of 332.3 by 332.1 um (110,362 um², 30%
-utilization). Every net is routed with no router DRC violation, and every
-port carries a minimum and a maximum delay. `make equiv-top` proved the
-routed netlist equal to the RTL in 101 s.
+The worst slow-corner setup path is now the adder stage of the outright
+lane (114.4 ps), and the worst one through a port runs from `rst` to
+`s_axil_bvalid` with no register. The worst paths between two units run
+from `u_net_outright` to `u_qual` at both corners. Every net is routed with
+no router DRC violation, and every port carries a minimum and a maximum
+delay. `instance_id` is now timed like the other inputs, where it had been
+a false path.
+
+The hold buffers are the sum of what the repair reports having inserted
+(29,791 after the clock tree and 1,357 after global routing). The split
+below goes by the names the repair gives them, which add up to the same
+31,148. A buffer counts for the unit of the nearest register or macro
+downstream of it, and for a port path when the nearest start point upstream
+is an input port. Only 40 buffers now pad paths from input ports (8 of them
+on the way to an output), and 49 more pad register paths to the outputs.
+The rest pad short register-to-register paths, which need the
+25 ps hold uncertainty and the 25 ps repair margin of the top beyond a
+flop's clock-to-output. That padding is a separate matter and is left as
+it is. It takes 9,586 buffers in `u_net_spread` and 8,158 in the two lanes
+of `u_net_outright`, more than the unit layouts (about 5,100 and 3,200 a
+lane), which repair with a 15 ps margin.
+
+| Unit the buffers feed | From registers | From input ports |
+|---|---|---|
+| `u_net_spread` | 9,586 | 0 |
+| `u_net_outright` (two lanes) | 8,158 | 0 |
+| `u_store` | 5,559 | 0 |
+| `u_conflate` | 2,678 | 0 |
+| `u_qual` | 1,522 | 0 |
+| `u_sched` | 1,504 | 0 |
+| `u_ingress` | 1,077 | 17 |
+| `u_csr` | 975 | 15 |
+| output ports | 49 | 8 |
 
 ### Known issues
 
-- The whole-engine layout counts the port delays from the clock port, so
-  hold repair pads every input against the clock insertion delay (172 to
-  219 ps at the fast corner). That padding makes the worst slow-corner
-  setup path an input path (`s_axis_tdata[4]` into
-  `u_ingress.event_state_reg[0]`, 39.1 ps, behind about 40 buffers) and
-  adds most of the 43,948 hold buffers, 18% of the cells.
-- In the whole-engine layout the register clock pins spread over 46.8 ps at
+- The engine's port timing holds only on a chip whose clock tree reaches
+  the registers outside the engine within the window of the specification's
+  clock integration rule (270.9 to 350.0 ps at the slow corner and 151.4 to
+  219.3 ps at the fast one in this layout). A chip that clocks them from an
+  unbalanced point sees the insertion delay again on every port path.
+- In the whole-engine layout the register clock pins spread over 47.3 ps at
   the fast corner, more than the 25 ps of hold uncertainty that the unit
   layouts allow for the neighbour register. The paths between units still
-  meet hold there (15.5 ps at the worst), but the unit figures hold only for
+  meet hold there (17.7 ps at the worst), but the unit figures hold only for
   a top whose trees are balanced as well as this one.
 - The service bound for any weights is not proved unbounded, after two
   attempts. At four groups the launcher is proved to follow the walk on
@@ -213,10 +263,12 @@ routed netlist equal to the RTL in 101 s.
 - Hold repair still adds about 5,100 buffers to `adm_net_spread` and 3,200
   to the outright lane, on short register-to-register paths that need
   40 ps (uncertainty and repair margin) beyond the flop's clock-to-output.
+  In the whole-engine layout, with its 25 ps repair margin, the same paths
+  take 9,586 and 8,158 (both lanes) of its 31,148 hold buffers.
 - `make synth` reports negative setup slack before repair on the adder stage
   of the outright lane (-58 ps) and in conflate (-42 ps). The tool's layout
   estimate meets the clock with 16 ps, and after layout the outright lane
-  meets it with 211.4 ps and conflate with 360.0 ps.
+  meets it with 211.4 ps and conflate with 376.3 ps.
 - A group is loading for seven cycles after its grant and a slot is six, so
   a group is never granted in two consecutive slots and a weight share above
   one half cannot be given.
@@ -318,28 +370,49 @@ The gate is laid out whole at full size (16 groups, 1,024 slots, its 16
 macros) by `make pnr-risk`: synthesis with the timing-first goal, then the
 router under the stock flow from `syn/config.mk` and `syn/adm_risk.sdc` at
 the slow and fast corners. The macros stand in three columns with every pin
-on a routing track. The gate's ports face the strategy, order entry, the
-feed and the register bus, so its port delays count from its clock port, and
-hold repair pads the inputs against the clock insertion delay. The repair
-therefore keeps 50 ps of setup margin, so that detailed routing cannot take
-back the slack of the short input paths. The first layout without that
-margin missed the slow corner by 4.9 ps on such a path. `make equiv-risk`
-proves the routed netlist equal to the RTL, macros compared at their pins.
+on a routing track. `make equiv-risk` proves the routed netlist equal to the
+RTL, macros compared at their pins.
 
-| Figure | Slow corner (WC) | Fast corner (BC) |
+The gate's ports face the strategy, order entry, the feed and the register
+bus. On the chip the clock tree is balanced to the gate's insertion delay,
+as for any macro, so the registers on the other side of a port see the
+clock at about the time ours do. The SDC therefore counts the port delays
+from the clock pin of one of the gate's flops (`u_check.burst_reg[0]` in
+this layout), with the skew to the outside registers in the clock
+uncertainty, as the engine's units do. The specification (Clock
+integration) gives the integrator the window that the chip must match at
+each corner. The previous layout counted from the clock port with the
+outside clock ideal, so hold repair padded every input by the gate's own
+insertion delay, and the repair needed 50 ps of setup margin to survive
+detailed routing. From the reference flop the layout met both corners at the
+first attempt with no setup margin, and the margin is gone. The table gives
+both layouts of `make pnr-risk`.
+
+| Figure | WC, clock port | WC, reference flop | BC, clock port | BC, reference flop |
+|---|---|---|---|---|
+| Worst setup / hold slack (ps) | 100.6 / 56.6 | 143.1 / 36.1 | 320.5 / 11.8 | 313.9 / 13.3 |
+| Worst path through a port, setup / hold (ps) | not reported | 143.1 / 36.1 | not reported | 313.9 / 14.3 |
+| Decide loop, decide stage into the exposure state, setup / hold (ps) | 437.0 / 261.0 | 417.1 / 278.1 | 1,035.3 / 112.9 | 1,037.0 / 109.1 |
+| Exposure read into prepare, setup / hold (ps) | 210.4 / 121.4 | 239.1 / 99.1 | 686.3 / 45.6 | 684.8 / 29.7 |
+| Clock insertion delay (ps) | 230.5 to 289.8 | 273.7 to 337.8 | 134.4 to 179.3 | 163.8 to 209.6 |
+| Clock at the reference flop, early and late (ps) | | 287.1 and 316.4 | | 173.1 and 191.8 |
+
+| Figure (`make pnr-risk`) | Clock port, 50 ps setup margin | Reference flop, no margin |
 |---|---|---|
-| Worst setup / hold slack (ps) | 100.6 / 56.6 | 320.5 / 11.8 |
-| Decide loop, decide stage into the exposure state, setup / hold (ps) | 437.0 / 261.0 | 1,035.3 / 112.9 |
-| Exposure read into prepare, setup / hold (ps) | 210.4 / 121.4 | 686.3 / 45.6 |
-| Clock insertion delay (ps) | 230.5 to 289.8 | 134.4 to 179.3 |
+| Cells after synthesis | 116,136 | 116,136 |
+| Standard cells after layout, fill excluded | 146,951 | 138,096 |
+| Hold buffers | 9,219 (counted by name) | 2,172 (repair's report) |
+| Taps | 9,020 | 9,020 |
+| Core | 232.47 by 232.20 um (53,979.5 um², 40%) | the same |
+| Equivalence of the routed netlist (`make equiv-risk`) | proved in 109 s | proved in 118 s |
 
-Synthesis for the layout gives 116,136 cells. After layout there are
-146,951 standard cells (fill excluded), of which 9,020 are taps and 9,219
-hold buffers, and the 16 macros, on a core of 232.47 by 232.20 um
-(53,979.5 um², 40% utilization). Every net is routed with no router DRC
-violation, and every port carries a minimum and a maximum delay. The
-figures are from `make pnr-risk`, and `make equiv-risk` proved the routed
-netlist equal to the RTL in 109 s.
+The hold buffers are now the sum of what the repair reports having inserted
+in the logs of the flow (100 in the floorplan's repair, 1,711 after the
+clock tree and 361 after global routing), not a count of the names it gives
+them. Every net is routed with no router DRC violation, and every port
+carries a minimum and a maximum delay. The worst path through a port at the
+slow corner runs from `rst` to `s_axil_arready` with no register, and the
+worst hold path from `s_axil_wdata[19]` into the register unit.
 
 The netlist of `make synth-risk` also runs in the simulator from unknown
 values, with the register-file model behind its macros. The times are wall
@@ -354,17 +427,16 @@ clock on a machine shared with other jobs, and the whole of
 
 ### Known issues
 
-- The fast-corner hold slack of the gate's layout is 11.8 ps. Most of its
-  9,219 hold buffers pad the inputs against the clock insertion delay,
-  because the port delays count from the clock port.
-- The worst slow-corner setup path of the gate's layout runs from
-  `s_axis_exec_tvalid` to `s_axis_order_tready` with no register, through
-  the choice between the two input streams. The specification states it,
-  and it meets the 550 ps budgets at both ends, but the integrator must time
-  it.
-- The layout reports of the gate and of the whole engine count hold
-  buffers by the name that the repair gives them, so a change of that name
-  would give a count of 0.
+- The gate's port timing holds only on a chip whose clock tree reaches the
+  registers outside the gate within the window of the specification's clock
+  integration rule (262.1 to 341.4 ps at the slow corner and 148.1 to
+  216.8 ps at the fast one in this layout). A chip that clocks them from an
+  unbalanced point sees the insertion delay again on every port path.
+- The worst slow-corner setup path of the gate's layout runs from `rst` to
+  `s_axil_arready` with no register (143.1 ps), and the paths from each
+  stream's valid to the other's ready have none either. The specification
+  states them, and they meet the 550 ps budgets at both ends, but the
+  integrator must time them.
 - With the default synthesis goal the slack before repair of the exposure,
   register and slot units came out between -49 ps and -11 ps, and two RTL
   attempts at prepare (one-hot picks in the slot unit, folded negations in
@@ -393,10 +465,13 @@ clock on a machine shared with other jobs, and the whole of
   saturating adjustments take the same kill path but are not raced against
   the write at the ports.
 - In the simulator, a function called from an assertion that reads module
-  signals directly, not through its arguments, saw the values after the
-  clock edge and gave false failures. The gate's stage checker passes every
-  value as an argument. The older checkers of both blocks have not been
-  searched for the pattern.
+  signals directly, not through its arguments, sees the values after the
+  clock edge and gives false failures. All 17 bound checkers of both blocks
+  were searched for the pattern. They declare 20 functions (in the
+  exposure, stage, top and scheduler checkers and the include of slot
+  records), and every one reads only its arguments, its own variables and
+  constants, so none was found and none rewritten. A new checker must pass
+  every value as an argument.
 - A slot that held an order before a reset must not be reused until that
   order's end has come back, which the gate cannot check. The specification
   states the rule for the strategy.
