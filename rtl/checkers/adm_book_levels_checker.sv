@@ -312,10 +312,24 @@ module adm_book_levels_checker #(
     end
   end
 
+  // The shadow as vectors, so that an assertion passes its sampled values
+  // to the function below instead of the function reading them after the
+  // edge
+  logic [LEAVES-1:0] owned_bits;
+  logic [LEAVES*`BOOK_SIDE_W-1:0] owner_side_bits;
+
+  always_comb begin
+    for (int l = 0; l < LEAVES; l++) begin
+      owned_bits[l] = owned[l];
+      owner_side_bits[l*`BOOK_SIDE_W+:`BOOK_SIDE_W] = owner_side[l];
+    end
+  end
+
   // A root row may name a leaf taken in its own cycle
   function automatic bit root_leaves_owned(
       logic [`BOOK_ROOT_ROW_W-1:0] row, logic [`BOOK_SIDE_W-1:0] side, bit taking,
-      logic [LEAF_BITS-1:0] taken, bit freeing, logic [LEAF_BITS-1:0] released);
+      logic [LEAF_BITS-1:0] taken, bit freeing, logic [LEAF_BITS-1:0] released,
+      logic [LEAVES-1:0] owned_now, logic [LEAVES*`BOOK_SIDE_W-1:0] owner_side_now);
     logic [ENTRY_W-1:0] entry;
     int ptr;
     int nleaves = row[`BOOK_ROOT_NLEAVES];
@@ -323,7 +337,9 @@ module adm_book_levels_checker #(
       entry = row[i*ENTRY_W+:ENTRY_W];
       ptr   = entry[`BOOK_ROOT_PTR];
       if (freeing && ptr == released) return 0;
-      if (!(taking && ptr == taken) && !(owned[ptr] && owner_side[ptr] == side)) return 0;
+      if (!(taking && ptr == taken) &&
+          !(owned_now[ptr] && owner_side_now[ptr*`BOOK_SIDE_W+:`BOOK_SIDE_W] == side))
+        return 0;
       for (int k = i + 1; k < nleaves; k++) begin
         entry = row[k*ENTRY_W+:ENTRY_W];
         if (entry[`BOOK_ROOT_PTR] == ptr) return 0;
@@ -347,7 +363,8 @@ module adm_book_levels_checker #(
   else $error("levels: leaf taken or freed without a root write");
   a_root_leaves_owned :
   assert property (root_write |-> root_leaves_owned(
-      root_wr_data, root_write_side, alloc_take, alloc_head, alloc_release_valid, alloc_release_leaf
+      root_wr_data, root_write_side, alloc_take, alloc_head, alloc_release_valid, alloc_release_leaf,
+      owned_bits, owner_side_bits
   ))
   else $error("levels: root row names a leaf that its book side does not own");
   a_leaf_write_owned :
