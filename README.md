@@ -471,7 +471,13 @@ clock on a machine shared with other jobs, and the whole of
   exposure, stage, top and scheduler checkers and the include of slot
   records), and every one reads only its arguments, its own variables and
   constants, so none was found and none rewritten. A new checker must pass
-  every value as an argument.
+  every value as an argument. Of the builder's checkers, one assertion
+  (leaf ownership in the level checker) called a function that read the
+  checker's ownership shadow directly. It now passes the shadow as
+  arguments and still fires on a planted fault (no leaf ever taken) in a
+  copy of the RTL. The register checker's `hits` reads module signals but
+  is called only from a clocked block, where the values are those before
+  the edge.
 - A slot that held an order before a reset must not be reused until that
   order's end has come back, which the gate cannot check. The specification
   states the rule for the strategy.
