@@ -4,8 +4,9 @@ FORMAL_DIR = $(abspath $(BUILD)/formal)
 FORMAL_JOBS ?= 4
 
 # A wall-clock guard only. Under make ci the proofs share every core with the
-# simulations, and sched.snapshot_bound_equal ran past 900 s there once.
-FORMAL_TIMEOUT ?= 1800
+# simulations of all three blocks, and sched.snapshot_bound_equal ran past
+# 900 s there once and past 1,800 s once the builder's tests joined.
+FORMAL_TIMEOUT ?= 3600
 
 # Longest first by their measured times, so that the last proofs end close
 # together. Past four jobs the longest proof alone sets the time.
