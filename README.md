@@ -639,16 +639,16 @@ the engine, `lint-risk`, `elab-risk`, `test-risk`, `coverage-risk`,
 `elab-book`, `test-book-units`, `test-book` and `mutants-book` for the
 builder. `.ci/run` installs the
 Python packages (cocotb 2.1, cocotbext-axi, cocotb-coverage, pytest) and
-then runs it. All twelve steps run in one make call whose `JOBS` slots (the
+then runs it. All seventeen steps run in one make call whose `JOBS` slots (the
 core count) are shared through make's jobserver, so the proofs overlap the
 simulations. Each block's mutants follow its tests and take their outcomes
 of whole modules for the unmutated runs of the same jobs on the same inputs,
 and every step prints its wall and CPU time. On a clean clone here with
-8 cores, `make ci` took 643 s of wall clock and about 80 minutes of CPU,
-within the half hour it aims at. On two cores it would need at least 40
+8 cores, `make ci` took 1,085 s of wall clock and about 140 minutes of CPU,
+within the half hour it aims at. On two cores it would need at least 70
 minutes, half that CPU time.
 
-`make synth`, `make synth-risk`, `make pnr`, `make equiv`, `make pnr-top`,
+`make synth`, `make synth-risk`, `make synth-book`, `make pnr`, `make equiv`, `make pnr-top`,
 `make equiv-top`, `make gate-sim` and `make gate-sim-risk` run outside CI,
 and so do the equivalence proofs of the proved mutants
 (`dv/mutants/eqy/prove.py`). `make pnr` lays out every engine unit and then
