@@ -240,7 +240,7 @@ def shuffle(items, seed, scratch):
 def test_for(file_name):
     if file_name.startswith("adm_book_"):
         unit = file_name[len("adm_book_"):-len(".v")].split("_")[0]
-        return BOOK_UNIT_TESTS.get(unit, "test_random")
+        return BOOK_UNIT_TESTS.get(unit, DEFAULT_TEST)
     if file_name.startswith("adm_risk_"):
         unit = file_name[len("adm_risk_"):-len(".v")]
         return RISK_UNIT_TESTS.get(unit, DEFAULT_TEST)
