@@ -45,15 +45,16 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  > $(call unit_dir,$*)/flow.log 2>&1 || { tail -20 $(call unit_dir,$*)/flow.log; exit 1; }
 	$(call pnr_judge,$(call unit_reports,$*)/6_signoff.rpt) > $(call unit_status,$*)
 	@echo "$*: `cat $(call unit_status,$*)`"; cat $(call unit_reports,$*)/6_signoff.rpt
+	@test "`cat $(call unit_status,$*)`" = pass
 
 # Every engine unit and the whole risk gate are laid out and their routed
 # netlists checked, and the target fails if any of them did not pass both
 pnr:
 	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || echo "$$unit: layout did not finish"; \
+	  $(MAKE) --no-print-directory pnr-$$unit || echo "$$unit: layout did not pass"; \
 	  $(MAKE) --no-print-directory equiv-$$unit || echo "$$unit: equivalence not proved"; \
 	done
-	@$(MAKE) --no-print-directory pnr-risk || echo "$(RISK_TOP): layout did not finish"
+	@$(MAKE) --no-print-directory pnr-risk || echo "$(RISK_TOP): layout did not pass"
 	@$(MAKE) --no-print-directory equiv-risk || echo "$(RISK_TOP): equivalence not proved"
 	@failed=0; for unit in $(PNR_UNITS) $(RISK_TOP); do \
 	  folder=$(PNR_DIR)/$$unit; test $$unit = $(RISK_TOP) && folder=$(RISK_PNR_DIR); \
@@ -221,6 +222,7 @@ equiv-top:
 	  else echo "not proved (exit $$code after $$seconds s, budget $(TOP_EQUIV_BUDGET) s)"; fi \
 	  > $(call unit_dir,$(TOP_LAYOUT))/equiv_status; \
 	  echo "$(TOP_LAYOUT): equivalence `cat $(call unit_dir,$(TOP_LAYOUT))/equiv_status`"; \
+	  exit $$code
 
 # Risk gate, laid out whole
 #
