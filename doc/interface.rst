@@ -241,8 +241,8 @@ clear. In ``LIVE`` and ``SYNC`` the expected sequence is *l* + 1, and a tail
 is *in sequence* when *s* equals it, a *gap* when *s* is after *l* but not in
 sequence, and *old* otherwise. A snapshot start is *new* when the group has
 no history or *s* is after *l*. Every event's sequence is therefore after the
-one before it, and stamps never decrease. For example, with *l* = 0x72 a tail
-of 0x80000071 is a gap and one of 0x80000072 is old.
+one before it. For example, with *l* = 0x72 a tail of 0x80000071 is a gap
+and one of 0x80000072 is old.
 
 A committed update writes its entry to the group's book, sets the last commit
 and last event to *s* and the expected sequence to *s* + 1. A snapshot start
@@ -491,8 +491,9 @@ Then:
   delete. This includes every sent entry of a group that leaves ``LIVE``, of
   an instrument outside a reduced expiration count, and of a mask bit
   cleared.
-* A quote's stamp is the stamp of the launch whose value it carries. Stamps
-  never decrease per entry.
+* A quote's stamp is the stamp of the launch whose value it carries. Per
+  entry, a quote never carries the stamp of an earlier event of its group
+  than the quote before it.
 * Once the input stops, every entry's last sent value equals its latest
   value, which is the model's implied at the group's last event with the
   configuration in force.
@@ -533,8 +534,10 @@ no snapshot flag, an instrument of 20 or below and a group below
 ``GROUPS``, arrives while the group is ``LIVE``, and does not itself end a
 packet that had opened one (a head where a tail was expected). The update
 stays in flight until its tail, or the beat that ends its packet, is
-accepted. Every grant is shown on the launch trace port. Grants are
-work-conserving and weighted by each group's weight *w* (1 to 8).
+accepted. Every grant is shown on the launch trace port. A head accepted two
+or more cycles before a grant shows on the trace port is in flight at that
+grant, and one accepted later may or may not be. Grants are work-conserving
+and weighted by each group's weight *w* (1 to 8).
 
 * With equal weights the grants are round robin, so a requesting group is
   granted within ``GROUPS`` slots.
@@ -615,12 +618,12 @@ Configuration and status registers
 ----------------------------------
 
 The AXI4-Lite port accepts a write when AWVALID and WVALID are both high and
-no write response is waiting, and answers it with one B beat. It accepts a
-read when ARVALID is high and no read response is waiting. One write and one
-read can be in progress at once. Address bits 1:0, WSTRB, AWPROT and ARPROT
-are ignored, and a write always writes the whole register. Responses are OKAY
-or SLVERR. A refused write changes nothing. A read of an unmapped address
-returns 0 with SLVERR.
+BVALID is low, and answers it with one B beat. It accepts a read when ARVALID
+is high, RVALID is low and no read was accepted in the cycle before. One
+write and one read can be in progress at once. Address bits 1:0, WSTRB,
+AWPROT and ARPROT are ignored, and a write always writes the whole register.
+Responses are OKAY or SLVERR. A refused write changes nothing. A read of an
+unmapped address returns 0 with SLVERR.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -661,7 +664,8 @@ Group *g* has a block of registers at 0x100 + 0x40 × *g*.
      - RW
      - 0x00000126
      - Bits 2:0 expiration count (2 to 6), bits 5:4 generation limit (0 to
-       2), bits 11:8 weight (1 to 8). Other bits read 0.
+       2), bits 11:8 weight (1 to 8). Other bits read 0 and are ignored on
+       a write.
    * - 0x04
      - ``BID_MASK``
      - RW
@@ -742,8 +746,10 @@ largest since it was last cleared.
 A configuration write takes effect at the group's next launch and never in
 the middle of one, and it always causes that launch, even when the value is
 unchanged. A read returns the registers as they stood when it was accepted.
-The B response comes one cycle after a write is accepted and the R response
-two cycles after a read is accepted.
+A read accepted three or more cycles after a tail is accepted sees that
+update in the counters and in ``STATE``, ``EXPECTED`` and ``LAST``. The B
+response comes one cycle after a write is accepted and the R response two
+cycles after a read is accepted.
 
 Accesses that meet hardware activity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
