@@ -602,7 +602,9 @@ pin again. So ``kill_in`` held high through a reset whose first edge with
 ``rst`` low is *F* is first sampled at *K* = *F*, and bit 3 reads 0 until
 then.
 
-A ``STATUS`` read whose AR handshake is at edge *E* returns in bit 3 the
+A read whose AR handshake is at edge *E* returns a written register as an
+order accepted at *E* sees it, so with the new value from *H* + 1. A
+``STATUS`` read whose AR handshake is at edge *E* returns in bit 3 the
 level that an order accepted at *E* sees. In the case above a read at *F*
 returns bit 3 clear and one at *F* + 1 returns it set.
 
@@ -625,8 +627,9 @@ its group. After reset every group is ``STALE`` with no quotes. A group that
 is not ``LIVE`` has no reference.
 
 Per group the gate counts every dropped packet in ``REF_DROPS``, whatever
-the cause. A packet that cannot be attributed to a group is dropped and not
-counted.
+the cause. A packet dropped by the beat handshaken at edge *T* counts for
+reads whose AR handshake is at *T* + 2 or later. A packet that cannot be
+attributed to a group is dropped and not counted.
 
 Registers
 ---------
@@ -785,7 +788,8 @@ wrap, and are cleared only by reset.
      - ``G_REJECTED``
      - R
      - 0
-     - NEWs and REPLACEs rejected (with a group field below ``GROUPS``)
+     - NEWs and REPLACEs rejected (with a group field below ``GROUPS``).
+       Orders with an unknown opcode are not counted.
    * - 0x28
      - ``G_REF_DROPS``
      - R
