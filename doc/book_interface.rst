@@ -551,17 +551,19 @@ side. An update takes ``OUT_SEQ`` + 1 and sets ``OUT_SEQ`` to it.
   ``LIVE``, when it is also a snapshot end), clears the group's dirty bits
   and abandons a snapshot in progress. When the view was ``LIVE`` it also
   sends a gap update, because the book the engine quotes from is gone. A
-  clear never cancels a gap update that is still waiting. Nothing else is
-  sent for a group in ``SYNC``.
+  clear never cancels a gap update that is still waiting. Gap updates
+  triggered before the first is sent go out as one. Nothing else is sent
+  for a group in ``SYNC``.
 
 The publisher takes the groups that have something to send round robin, in
 group order from the one after the last group served. Within a group a gap
 update goes first, then the next snapshot entry, then the dirty book sides
-in entry order from the one after the last entry sent. It reads the value
-of an update when it picks it, clears that book side's dirty bit at the same
-time, and sends at most one update every two cycles. It never holds back the
-rest of the builder: while ``m_axis_tob`` is stalled, changes pile up in the
-dirty bits.
+in entry order from the one after the last entry sent. Snapshot entries
+count as entries sent, gap updates do not. It reads the value of an update
+when it picks it, clears that book side's dirty bit at the same time, and
+sends at most one update every two cycles. It never holds back the rest of
+the builder: while ``m_axis_tob`` is stalled, changes pile up in the dirty
+bits.
 
 Publish enables and republish
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -658,7 +660,7 @@ of an increment applies first, so the counter reads 1.
      - ``PUBLISH_ENABLE``
      - RW
      - 0
-     - Bit *g* lets group *g* publish
+     - Bit *g* lets group *g* publish. Bits at or above ``GROUPS`` read 0.
    * - 0x020
      - ``REPUBLISH``
      - WO
@@ -740,8 +742,7 @@ group are at 0x18 + 4 × *c* for code *c* from 0 to 9.
      - RO
      - 0
      - Leaves owned by the group's book sides, as the level stage has
-       counted them. Like ``ORDER_COUNT`` and ``FREE_LEAVES`` it follows a
-       message some cycles after its tail.
+       counted them
    * - 0x18 to 0x3C
      - counters
      - RC
@@ -791,6 +792,10 @@ group are at 0x18 + 4 × *c* for code *c* from 0 to 9.
 Group blocks at or above ``GROUPS`` and every offset not listed are
 unmapped.
 
+Counters, ``STICKY``, ``RECOVERY``, ``ORDER_COUNT``, ``LEAF_COUNT`` and
+``FREE_LEAVES`` follow a message at most 64 cycles after its tail is
+accepted, plus its own epoch wait.
+
 .. list-table:: Register writes and their first effect
    :header-rows: 1
 
@@ -820,9 +825,10 @@ reset value. A message whose head was accepted before reset is forgotten.
 The order table is not reset. After ``rst`` falls the builder writes every
 bucket of both banks free, one per cycle, and ``s_axis_feed_tready`` stays
 low in the first 2\ :sup:`BUCKET_BITS` + 2 cycles in which ``rst`` is low
-(4,098 cycles in the product) and can rise in the next one. ``STATUS`` bit 0 shows the sweep. The
-register port accepts a transfer in the first cycle after ``rst`` falls,
-and ``m_axis_tob`` has nothing to send until a group goes ``LIVE``.
+(4,098 cycles in the product) and can rise in the next one. ``STATUS``
+bit 0 reads 1 in exactly those cycles. The register port accepts a transfer
+in the first cycle after ``rst`` falls, and ``m_axis_tob`` has nothing to
+send until a group goes ``LIVE``.
 
 The builder and the engine can be reset apart. These are the steps for
 software.
