@@ -237,17 +237,15 @@ sequences are 0 and it has *no history*. The first event gives it history.
 
 Sequences compare in 32-bit serial arithmetic. A sequence *s* is *after*
 the group's last event *l* when (*s* − *l*) mod 2^32 is non-zero with bit 31
-clear. In ``LIVE`` and ``SYNC`` the expected sequence is *l* + 1, and a tail
-is *in sequence* when *s* equals it, a *gap* when *s* is after *l* but not in
-sequence, and *old* otherwise. A snapshot start is *new* when the group has
-no history or *s* is after *l*. Every event's sequence is therefore after the
-one before it. For example, with *l* = 0x72 a tail of 0x80000071 is a gap
-and one of 0x80000072 is old.
+clear. In ``LIVE`` and ``SYNC`` a tail is *in sequence* when *s* is *l* + 1,
+a *gap* when *s* is after *l* but not in sequence, and *old* otherwise. A
+snapshot start is *new* when the group has no history or *s* is after *l*.
+Every event's sequence is therefore after the one before it. For example,
+with *l* = 0x72 a tail of 0x80000071 is a gap and one of 0x80000072 is old.
 
-A committed update writes its entry to the group's book, sets the last commit
-and last event to *s* and the expected sequence to *s* + 1. A snapshot start
-that commits first clears the whole book of its group and then writes its
-own entry.
+A committed update writes its entry to the group's book and sets the last
+commit and last event to *s*. A snapshot start that commits first clears the
+whole book of its group and then writes its own entry.
 
 .. list-table:: Transitions for a validated packet
    :header-rows: 1
@@ -685,7 +683,7 @@ Group *g* has a block of registers at 0x100 + 0x40 × *g*.
      - ``EXPECTED``
      - RO
      - 0
-     - Expected sequence
+     - Expected sequence, the last event + 1
    * - 0x14
      - ``LAST``
      - RO
@@ -700,7 +698,7 @@ Group *g* has a block of registers at 0x100 + 0x40 × *g*.
      - ``WORST``
      - RC
      - 0
-     - Worst service time in cycles, 16 bits, saturates
+     - Worst service time in cycles, 16 bits, 0xFFFF for 65,535 or more
    * - 0x20
      - ``DUPLICATES``
      - RC
