@@ -180,7 +180,9 @@ Ingress to store, scheduler, qual and csr
      - Lookup of a group's state and last-event sequence, for the snapshot
    * - ``status_lookup_group`` → ``status_lookup_state``,
        ``status_lookup_expected``, ``status_lookup_last``
-     - Lookup for the status registers
+     - Lookup for the status registers. Every event, commit or gap, writes
+       the expected sequence as its own sequence + 1, so after a gap it
+       follows the last event and not the last commit.
 
 Scheduler to store, networks and qual
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -164,7 +164,9 @@ module adm_ingress #(
   // Group row for a head, with the event of this cycle forwarded because the
   // table only takes it at the end of the cycle. The two sequences of such an
   // event are taken from the event registers in the tail cycle instead,
-  // which is safe because only a tail changes them.
+  // which is safe because only a tail changes them. The expected sequence is
+  // forwarded only after a commit. After a gap the group is STALE, and a
+  // STALE group never compares against it.
   wire head_forward = event_valid_reg && (head_group_reg == beat_group);
   wire [`ADM_STATE_W-1:0] fetch_state;
   wire fetch_history;
@@ -344,8 +346,8 @@ module adm_ingress #(
       history_reg[head_group_reg] <= 1'b1;
       state_reg[head_group_reg] <= event_state_reg;
       last_event_reg[head_group_reg] <= event_seq_reg;
+      expected_reg[head_group_reg] <= event_next_expected;
       if (commit_valid_reg) begin
-        expected_reg[head_group_reg] <= event_next_expected;
         last_commit_reg[head_group_reg] <= event_seq_reg;
       end
     end
