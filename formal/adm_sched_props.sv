@@ -15,11 +15,13 @@ module adm_sched_props #(
     input logic event_valid,
     input logic [GROUP_W-1:0] event_group,
     input logic [`ADM_TIME_W-1:0] event_arrival,
+    input logic event_arrival_aged,
     input logic cfg_write_valid,
     input logic [GROUP_W-1:0] cfg_write_group,
     input logic repend_valid,
     input logic [GROUP_W-1:0] repend_group,
     input logic [`ADM_TIME_W-1:0] repend_arrival,
+    input logic repend_arrival_aged,
     input logic spec_open_in,
     input logic [GROUP_W-1:0] spec_group,
     input logic [`ADM_SPEC_ID_W-1:0] spec_id,
@@ -27,6 +29,7 @@ module adm_sched_props #(
     input logic [`ADM_PRICE_W-1:0] spec_price,
     input logic [`ADM_QTY_W-1:0] spec_qty,
     input logic [`ADM_TIME_W-1:0] spec_arrival,
+    input logic spec_arrival_aged,
     input logic [`ADM_STATE_W-1:0] launch_lookup_state,
     input logic [`ADM_SEQ_W-1:0] launch_lookup_seq,
     input logic [`ADM_COUNT_W-1:0] cfg_lookup_count,
@@ -112,6 +115,7 @@ module adm_sched_props #(
   wire [`ADM_PRICE_W-1:0] desc_overlay_price;
   wire [`ADM_QTY_W-1:0] desc_overlay_qty;
   wire [`ADM_TIME_W-1:0] desc_arrival;
+  wire desc_arrival_aged;
 
   adm_sched #(
       .GROUPS (GROUPS),
@@ -123,11 +127,13 @@ module adm_sched_props #(
       .event_valid(event_valid),
       .event_group(event_group),
       .event_arrival(event_arrival),
+      .event_arrival_aged(event_arrival_aged),
       .cfg_write_valid(cfg_write_valid),
       .cfg_write_group(cfg_write_group),
       .repend_valid(repend_valid),
       .repend_group(repend_group),
       .repend_arrival(repend_arrival),
+      .repend_arrival_aged(repend_arrival_aged),
       .spec_open(spec_open),
       .spec_group(spec_group),
       .spec_id(spec_id),
@@ -135,6 +141,7 @@ module adm_sched_props #(
       .spec_price(spec_price),
       .spec_qty(spec_qty),
       .spec_arrival(spec_arrival),
+      .spec_arrival_aged(spec_arrival_aged),
       .launch_lookup_group(launch_lookup_group),
       .launch_lookup_state(launch_lookup_state),
       .launch_lookup_seq(launch_lookup_seq),
@@ -160,7 +167,8 @@ module adm_sched_props #(
       .desc_overlay_entry(desc_overlay_entry),
       .desc_overlay_price(desc_overlay_price),
       .desc_overlay_qty(desc_overlay_qty),
-      .desc_arrival(desc_arrival)
+      .desc_arrival(desc_arrival),
+      .desc_arrival_aged(desc_arrival_aged)
   );
 
   // Events come with commits, at most one in two cycles

@@ -68,6 +68,7 @@ cover: prep -top adm_sched_walk_props
 
 [files]
 ../rtl/adm_defs.vh
+../rtl/adm_arrival.vh
 ../rtl/adm_sched.v
 ../rtl/adm_sched_calendar.v
 ../rtl/adm_sched_launcher.v

@@ -73,7 +73,7 @@ module adm_csr #(
     input wire [`ADM_CAUSE_W-1:0] drop_cause,
     input wire pass_valid,
     input wire [GROUP_W-1:0] pass_group,
-    input wire [`ADM_TIME_W-1:0] pass_service,
+    input wire [`ADM_SERVICE_W-1:0] pass_service,
     input wire squash_valid,
     input wire [GROUP_W-1:0] squash_group
 );
@@ -173,7 +173,7 @@ module adm_csr #(
   reg [`ADM_CAUSE_W-1:0] drop_cause_reg;
   reg pass_valid_reg;
   reg [GROUP_W-1:0] pass_group_reg;
-  reg [`ADM_TIME_W-1:0] pass_service_reg;
+  reg [`ADM_SERVICE_W-1:0] pass_service_reg;
   reg squash_valid_reg;
   reg [GROUP_W-1:0] squash_group_reg;
 
@@ -349,7 +349,7 @@ module adm_csr #(
       drop_cause_reg   <= `ADM_CAUSE_DUPLICATE;
       pass_valid_reg   <= 1'b0;
       pass_group_reg   <= {GROUP_W{1'b0}};
-      pass_service_reg <= {`ADM_TIME_W{1'b0}};
+      pass_service_reg <= {`ADM_SERVICE_W{1'b0}};
       squash_valid_reg <= 1'b0;
       squash_group_reg <= {GROUP_W{1'b0}};
     end else begin

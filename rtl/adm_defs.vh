@@ -55,9 +55,12 @@
 `define ADM_WEIGHT_RESET 4'd1
 `define ADM_MASK_RESET 21'h1fffff
 
-// Speculation identifier and cycle stamp
+// Speculation identifier, cycle stamp and service time. The stamp is one
+// bit wider than the service time, and that bit tells the two halves of its
+// range apart for the aged bit of an arrival (adm_arrival.vh).
 `define ADM_SPEC_ID_W 4
-`define ADM_TIME_W 16
+`define ADM_TIME_W 17
+`define ADM_SERVICE_W 16
 
 // Launch slot and load timing (cycles)
 `define ADM_SLOT_CYCLES 6

@@ -38,6 +38,7 @@ module adm_ingress #(
     output wire event_valid,
     output wire [GROUP_W-1:0] event_group,
     output wire [`ADM_TIME_W-1:0] event_arrival,
+    output wire event_arrival_aged,
 
     // Drops
     output wire drop_valid,
@@ -52,6 +53,7 @@ module adm_ingress #(
     output wire [`ADM_PRICE_W-1:0] spec_price,
     output wire [`ADM_QTY_W-1:0] spec_qty,
     output wire [`ADM_TIME_W-1:0] spec_arrival,
+    output wire spec_arrival_aged,
     output wire resolve_valid,
     output wire [`ADM_SPEC_ID_W-1:0] resolve_id,
     output wire resolve_commit,
@@ -71,6 +73,8 @@ module adm_ingress #(
   localparam [`ADM_AXIS_DEST_W:0] DEST_LIMIT = GROUPS[`ADM_AXIS_DEST_W:0];
 
   integer g;
+
+  `include "adm_arrival.vh"
 
   // Sign of a - b in serial arithmetic, from a tree of less-than and equal
   // pairs, because a subtract of the port's sequence is built as a ripple
@@ -116,6 +120,7 @@ module adm_ingress #(
   reg [`ADM_PRICE_W-1:0] head_price_reg;
   reg [`ADM_QTY_W-1:0] head_qty_reg;
   reg [`ADM_TIME_W-1:0] head_arrival_reg;
+  reg head_arrival_aged_reg;
 
   // Group row fetched with the head
   reg [`ADM_STATE_W-1:0] head_state_reg;
@@ -144,6 +149,7 @@ module adm_ingress #(
   reg [`ADM_PRICE_W-1:0] spec_price_reg;
   reg [`ADM_QTY_W-1:0] spec_qty_reg;
   reg [`ADM_TIME_W-1:0] spec_arrival_reg;
+  reg spec_arrival_aged_reg;
   reg resolve_valid_reg;
   reg resolve_commit_reg;
   reg [`ADM_SEQ_W-1:0] resolve_seq_reg;
@@ -387,6 +393,22 @@ module adm_ingress #(
     end
   end
 
+  // Arrival ageing. A head and a speculation stamp the present cycle, which
+  // is never aged.
+  always @(posedge clk) begin
+    if (rst) begin
+      head_arrival_aged_reg <= 1'b0;
+      spec_arrival_aged_reg <= 1'b0;
+    end else begin
+      head_arrival_aged_reg <= !head_beat && adm_arrival_aged(
+          head_arrival_aged_reg, head_arrival_reg, timestamp
+      );
+      spec_arrival_aged_reg <= !spec_start && adm_arrival_aged(
+          spec_arrival_aged_reg, spec_arrival_reg, timestamp
+      );
+    end
+  end
+
   // Lookups
   assign launch_lookup_state = state_reg[launch_lookup_group];
   assign launch_lookup_seq = last_event_reg[launch_lookup_group];
@@ -407,6 +429,7 @@ module adm_ingress #(
   assign event_valid = event_valid_reg;
   assign event_group = head_group_reg;
   assign event_arrival = head_arrival_reg;
+  assign event_arrival_aged = head_arrival_aged_reg;
 
   assign drop_valid = drop_valid_reg;
   assign drop_group = drop_group_reg;
@@ -419,6 +442,7 @@ module adm_ingress #(
   assign spec_price = spec_price_reg;
   assign spec_qty = spec_qty_reg;
   assign spec_arrival = spec_arrival_reg;
+  assign spec_arrival_aged = spec_arrival_aged_reg;
   assign resolve_valid = resolve_valid_reg;
   assign resolve_id = spec_id_reg;
   assign resolve_commit = resolve_commit_reg;

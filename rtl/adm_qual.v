@@ -29,6 +29,7 @@ module adm_qual #(
     input wire desc_spec,
     input wire [`ADM_SPEC_ID_W-1:0] desc_spec_id,
     input wire [`ADM_TIME_W-1:0] desc_arrival,
+    input wire desc_arrival_aged,
 
     // Speculation state
     input wire spec_open,
@@ -81,14 +82,16 @@ module adm_qual #(
     output reg repend_valid,
     output reg [GROUP_W-1:0] repend_group,
     output reg [`ADM_TIME_W-1:0] repend_arrival,
+    output reg repend_arrival_aged,
     output reg pass_valid,
     output reg [GROUP_W-1:0] pass_group,
-    output reg [`ADM_TIME_W-1:0] pass_service,
+    output reg [`ADM_SERVICE_W-1:0] pass_service,
     output reg squash_valid,
     output reg [GROUP_W-1:0] squash_group
 );
 
   `include "adm_entry_map.vh"
+  `include "adm_arrival.vh"
 
   localparam SPEC_IDS = 1 << `ADM_SPEC_ID_W;
   localparam LAST_ROW = `ADM_ROWS - 1;
@@ -101,6 +104,7 @@ module adm_qual #(
   // A descriptor comes 8 cycles ahead of its row 0 and the next launch's
   // descriptor can come before that, so two entries are kept.
   reg [DESC_W-1:0] desc_mem_reg[0:1];
+  reg [1:0] desc_aged_reg;
   reg desc_wr_ptr_reg;
   reg desc_rd_ptr_reg;
   reg [1:0] desc_count_reg;
@@ -135,6 +139,8 @@ module adm_qual #(
           head_spec_id,
           head_arrival} = head;
 
+  wire head_aged = desc_aged_reg[desc_rd_ptr_reg];
+
   wire row_start = outright_valid && (outright_row == {`ADM_ROW_W{1'b0}});
 
   always @(posedge clk) begin
@@ -156,6 +162,23 @@ module adm_qual #(
         desc_rd_ptr_reg <= ~desc_rd_ptr_reg;
       end
       desc_count_reg <= desc_count_reg + {1'b0, desc_valid} - {1'b0, row_start};
+    end
+  end
+
+  // Aged bits of the queued arrivals, which are the low field of each entry
+  always @(posedge clk) begin : desc_aged_scan
+    integer e;
+    if (rst) begin
+      desc_aged_reg <= 2'b00;
+    end else begin
+      for (e = 0; e < 2; e = e + 1) begin
+        if (desc_valid && (desc_wr_ptr_reg == e[0])) begin
+          desc_aged_reg[e] <= adm_arrival_aged(desc_arrival_aged, desc_arrival, timestamp);
+        end else begin
+          desc_aged_reg[e] <=
+              adm_arrival_aged(desc_aged_reg[e], desc_mem_reg[e][`ADM_TIME_W-1:0], timestamp);
+        end
+      end
     end
   end
 
@@ -228,6 +251,13 @@ module adm_qual #(
     end
   end
 
+  // Service time, saturating at 2^16 - 1 cycles. An arrival without the aged
+  // bit is less than 2^17 cycles old, so the stamp difference is exact and
+  // its top bit selects the saturation.
+  wire [`ADM_TIME_W-1:0] head_age = timestamp - head_arrival;
+  wire [`ADM_SERVICE_W-1:0] head_service = (head_aged || head_age[`ADM_TIME_W-1]) ?
+      {`ADM_SERVICE_W{1'b1}} : head_age[`ADM_SERVICE_W-1:0];
+
   // Gate outcome pulses
   always @(posedge clk) begin
     if (rst) begin
@@ -244,10 +274,20 @@ module adm_qual #(
   always @(posedge clk) begin
     if (row_start) begin
       pass_group     <= head_group;
-      pass_service   <= timestamp - head_arrival;
+      pass_service   <= head_service;
       repend_group   <= head_group;
       repend_arrival <= head_arrival;
       squash_group   <= head_group;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      repend_arrival_aged <= 1'b0;
+    end else if (row_start) begin
+      repend_arrival_aged <= adm_arrival_aged(head_aged, head_arrival, timestamp);
+    end else begin
+      repend_arrival_aged <= adm_arrival_aged(repend_arrival_aged, repend_arrival, timestamp);
     end
   end
 

@@ -19,11 +19,13 @@ module adm_sched #(
     input wire event_valid,
     input wire [GROUP_W-1:0] event_group,
     input wire [`ADM_TIME_W-1:0] event_arrival,
+    input wire event_arrival_aged,
     input wire cfg_write_valid,
     input wire [GROUP_W-1:0] cfg_write_group,
     input wire repend_valid,
     input wire [GROUP_W-1:0] repend_group,
     input wire [`ADM_TIME_W-1:0] repend_arrival,
+    input wire repend_arrival_aged,
 
     // Open speculation
     input wire spec_open,
@@ -33,6 +35,7 @@ module adm_sched #(
     input wire [`ADM_PRICE_W-1:0] spec_price,
     input wire [`ADM_QTY_W-1:0] spec_qty,
     input wire [`ADM_TIME_W-1:0] spec_arrival,
+    input wire spec_arrival_aged,
 
     // Snapshot lookups
     output wire [GROUP_W-1:0] launch_lookup_group,
@@ -64,14 +67,18 @@ module adm_sched #(
     output reg [`ADM_ENTRY_W-1:0] desc_overlay_entry,
     output reg [`ADM_PRICE_W-1:0] desc_overlay_price,
     output reg [`ADM_QTY_W-1:0] desc_overlay_qty,
-    output reg [`ADM_TIME_W-1:0] desc_arrival
+    output reg [`ADM_TIME_W-1:0] desc_arrival,
+    output reg desc_arrival_aged
 );
 
   localparam POS_W = $clog2(8 * GROUPS + 1);
 
+  `include "adm_arrival.vh"
+
   // Pending work
   reg [GROUPS-1:0] pending_reg;
   reg [`ADM_TIME_W-1:0] arrival_reg[0:GROUPS-1];
+  reg [GROUPS-1:0] arrival_aged_reg;
   reg [`ADM_WEIGHT_W-1:0] weight_reg[0:GROUPS-1];
 
   // Speculation taken by a grant, and the hold of a speculative launch
@@ -85,6 +92,7 @@ module adm_sched #(
   reg spec_load_reg;
   reg [`ADM_SPEC_ID_W-1:0] spec_load_id_reg;
   reg [`ADM_TIME_W-1:0] spec_load_arrival_reg;
+  reg spec_load_arrival_aged_reg;
 
   // Launch in its load, up to the snapshot
   reg launch_valid_reg;
@@ -93,6 +101,7 @@ module adm_sched #(
   reg launch_spec_reg;
   reg [`ADM_SPEC_ID_W-1:0] launch_spec_id_reg;
   reg [`ADM_TIME_W-1:0] launch_spec_arrival_reg;
+  reg launch_spec_arrival_aged_reg;
 
   wire grant_fire;
   wire [GROUPS-1:0] grant_mask;
@@ -119,22 +128,26 @@ module adm_sched #(
   // Pending bits and oldest arrival
   reg [GROUPS-1:0] set_mask;
   reg [`ADM_TIME_W-1:0] set_arrival[0:GROUPS-1];
+  reg [GROUPS-1:0] set_aged;
   integer sg;
   always @(*) begin
     for (sg = 0; sg < GROUPS; sg = sg + 1) begin
       set_mask[sg] = 1'b0;
       set_arrival[sg] = timestamp;
+      set_aged[sg] = 1'b0;
       if (cfg_write_valid && cfg_write_group == sg[GROUP_W-1:0]) begin
         set_mask[sg] = 1'b1;
       end
       if (event_valid && event_group == sg[GROUP_W-1:0]) begin
         set_mask[sg] = 1'b1;
         set_arrival[sg] = event_arrival;
+        set_aged[sg] = event_arrival_aged;
       end
       // A re-pend carries the oldest arrival of a dropped launch
       if (repend_valid && repend_group == sg[GROUP_W-1:0]) begin
         set_mask[sg] = 1'b1;
         set_arrival[sg] = repend_arrival;
+        set_aged[sg] = repend_arrival_aged;
       end
     end
   end
@@ -143,6 +156,7 @@ module adm_sched #(
   always @(posedge clk) begin
     if (rst) begin
       pending_reg <= {GROUPS{1'b0}};
+      arrival_aged_reg <= {GROUPS{1'b0}};
       for (pg = 0; pg < GROUPS; pg = pg + 1) begin
         arrival_reg[pg] <= {`ADM_TIME_W{1'b0}};
         weight_reg[pg]  <= `ADM_WEIGHT_RESET;
@@ -152,6 +166,10 @@ module adm_sched #(
       for (pg = 0; pg < GROUPS; pg = pg + 1) begin
         if (set_mask[pg] && (!pending_reg[pg] || snapshot_mask[pg])) begin
           arrival_reg[pg] <= set_arrival[pg];
+          arrival_aged_reg[pg] <= adm_arrival_aged(set_aged[pg], set_arrival[pg], timestamp);
+        end else begin
+          arrival_aged_reg[pg] <=
+              adm_arrival_aged(arrival_aged_reg[pg], arrival_reg[pg], timestamp);
         end
         if (snapshot_mask[pg]) begin
           weight_reg[pg] <= cfg_lookup_weight;
@@ -171,6 +189,7 @@ module adm_sched #(
       spec_load_reg <= 1'b0;
       spec_load_id_reg <= {`ADM_SPEC_ID_W{1'b0}};
       spec_load_arrival_reg <= {`ADM_TIME_W{1'b0}};
+      spec_load_arrival_aged_reg <= 1'b0;
     end else begin
       if (spec_take) begin
         taken_valid_reg <= 1'b1;
@@ -191,6 +210,10 @@ module adm_sched #(
       if (grant_fire) begin
         spec_load_id_reg <= spec_id;
         spec_load_arrival_reg <= spec_arrival;
+        spec_load_arrival_aged_reg <= adm_arrival_aged(spec_arrival_aged, spec_arrival, timestamp);
+      end else begin
+        spec_load_arrival_aged_reg <=
+            adm_arrival_aged(spec_load_arrival_aged_reg, spec_load_arrival_reg, timestamp);
       end
     end
   end
@@ -218,6 +241,18 @@ module adm_sched #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      launch_spec_arrival_aged_reg <= 1'b0;
+    end else if (load_valid) begin
+      launch_spec_arrival_aged_reg <=
+          adm_arrival_aged(spec_load_arrival_aged_reg, spec_load_arrival_reg, timestamp);
+    end else begin
+      launch_spec_arrival_aged_reg <=
+          adm_arrival_aged(launch_spec_arrival_aged_reg, launch_spec_arrival_reg, timestamp);
+    end
+  end
+
   // Descriptor
   always @(posedge clk) begin
     if (rst) begin
@@ -235,6 +270,7 @@ module adm_sched #(
       desc_overlay_price <= {`ADM_PRICE_W{1'b0}};
       desc_overlay_qty <= {`ADM_QTY_W{1'b0}};
       desc_arrival <= {`ADM_TIME_W{1'b0}};
+      desc_arrival_aged <= 1'b0;
     end else begin
       desc_valid <= snapshot;
       if (snapshot) begin
@@ -252,9 +288,17 @@ module adm_sched #(
         desc_overlay_qty <= spec_qty;
         if (pending_reg[launch_group_reg] && !snapshot_spec) begin
           desc_arrival <= arrival_reg[launch_group_reg];
+          desc_arrival_aged <= adm_arrival_aged(
+              arrival_aged_reg[launch_group_reg], arrival_reg[launch_group_reg], timestamp
+          );
         end else begin
           desc_arrival <= launch_spec_arrival_reg;
+          desc_arrival_aged <= adm_arrival_aged(
+              launch_spec_arrival_aged_reg, launch_spec_arrival_reg, timestamp
+          );
         end
+      end else begin
+        desc_arrival_aged <= adm_arrival_aged(desc_arrival_aged, desc_arrival, timestamp);
       end
     end
   end

@@ -68,6 +68,7 @@ module adm_top #(
   wire event_valid;
   wire [GROUP_W-1:0] event_group;
   wire [`ADM_TIME_W-1:0] event_arrival;
+  wire event_arrival_aged;
 
   // Drops
   wire drop_valid;
@@ -82,6 +83,7 @@ module adm_top #(
   wire [`ADM_PRICE_W-1:0] spec_price;
   wire [`ADM_QTY_W-1:0] spec_qty;
   wire [`ADM_TIME_W-1:0] spec_arrival;
+  wire spec_arrival_aged;
   wire resolve_valid;
   wire [`ADM_SPEC_ID_W-1:0] resolve_id;
   wire resolve_commit;
@@ -124,6 +126,7 @@ module adm_top #(
   wire [`ADM_PRICE_W-1:0] desc_overlay_price;
   wire [`ADM_QTY_W-1:0] desc_overlay_qty;
   wire [`ADM_TIME_W-1:0] desc_arrival;
+  wire desc_arrival_aged;
 
   // Image of the launch in the networks
   wire [`ADM_ENTRIES*`ADM_PRICE_W-1:0] image_price;
@@ -167,9 +170,10 @@ module adm_top #(
   wire repend_valid;
   wire [GROUP_W-1:0] repend_group;
   wire [`ADM_TIME_W-1:0] repend_arrival;
+  wire repend_arrival_aged;
   wire pass_valid;
   wire [GROUP_W-1:0] pass_group;
-  wire [`ADM_TIME_W-1:0] pass_service;
+  wire [`ADM_SERVICE_W-1:0] pass_service;
   wire squash_valid;
   wire [GROUP_W-1:0] squash_group;
 
@@ -198,6 +202,7 @@ module adm_top #(
       .event_valid(event_valid),
       .event_group(event_group),
       .event_arrival(event_arrival),
+      .event_arrival_aged(event_arrival_aged),
       .drop_valid(drop_valid),
       .drop_group(drop_group),
       .drop_cause(drop_cause),
@@ -208,6 +213,7 @@ module adm_top #(
       .spec_price(spec_price),
       .spec_qty(spec_qty),
       .spec_arrival(spec_arrival),
+      .spec_arrival_aged(spec_arrival_aged),
       .resolve_valid(resolve_valid),
       .resolve_id(resolve_id),
       .resolve_commit(resolve_commit),
@@ -231,11 +237,13 @@ module adm_top #(
       .event_valid(event_valid),
       .event_group(event_group),
       .event_arrival(event_arrival),
+      .event_arrival_aged(event_arrival_aged),
       .cfg_write_valid(cfg_write_valid),
       .cfg_write_group(cfg_write_group),
       .repend_valid(repend_valid),
       .repend_group(repend_group),
       .repend_arrival(repend_arrival),
+      .repend_arrival_aged(repend_arrival_aged),
       .spec_open(spec_open),
       .spec_group(spec_group),
       .spec_id(spec_id),
@@ -243,6 +251,7 @@ module adm_top #(
       .spec_price(spec_price),
       .spec_qty(spec_qty),
       .spec_arrival(spec_arrival),
+      .spec_arrival_aged(spec_arrival_aged),
       .launch_lookup_group(launch_lookup_group),
       .launch_lookup_state(launch_lookup_state),
       .launch_lookup_seq(launch_lookup_seq),
@@ -268,7 +277,8 @@ module adm_top #(
       .desc_overlay_entry(desc_overlay_entry),
       .desc_overlay_price(desc_overlay_price),
       .desc_overlay_qty(desc_overlay_qty),
-      .desc_arrival(desc_arrival)
+      .desc_arrival(desc_arrival),
+      .desc_arrival_aged(desc_arrival_aged)
   );
 
   adm_store #(
@@ -355,6 +365,7 @@ module adm_top #(
       .desc_spec(desc_spec),
       .desc_spec_id(desc_spec_id),
       .desc_arrival(desc_arrival),
+      .desc_arrival_aged(desc_arrival_aged),
       .spec_open(spec_open),
       .spec_id(spec_id),
       .resolve_valid(resolve_valid),
@@ -393,6 +404,7 @@ module adm_top #(
       .repend_valid(repend_valid),
       .repend_group(repend_group),
       .repend_arrival(repend_arrival),
+      .repend_arrival_aged(repend_arrival_aged),
       .pass_valid(pass_valid),
       .pass_group(pass_group),
       .pass_service(pass_service),

@@ -62,9 +62,9 @@ class SchedBench:
         dut.timestamp.value = 0
         for name in ("event_valid", "cfg_write_valid", "repend_valid", "spec_open"):
             getattr(dut, name).value = 0
-        for name in ("event_group", "event_arrival", "cfg_write_group",
-                     "repend_group", "repend_arrival", "spec_group", "spec_id",
-                     "spec_entry", "spec_price", "spec_qty", "spec_arrival"):
+        for name in ("event_group", "event_arrival", "event_arrival_aged", "cfg_write_group",
+                     "repend_group", "repend_arrival", "repend_arrival_aged", "spec_group", "spec_id",
+                     "spec_entry", "spec_price", "spec_qty", "spec_arrival", "spec_arrival_aged"):
             getattr(dut, name).value = 0
         dut.launch_lookup_state.value = 0
         dut.launch_lookup_seq.value = 0
