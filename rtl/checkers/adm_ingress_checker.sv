@@ -7,6 +7,7 @@ module adm_ingress_checker #(
 ) (
     input logic clk,
     input logic rst,
+    input logic [`ADM_TIME_W-1:0] timestamp,
     input logic s_axis_tvalid,
     input logic s_axis_tready,
     input logic s_axis_tlast,
@@ -26,6 +27,7 @@ module adm_ingress_checker #(
     input logic [`ADM_PRICE_W-1:0] spec_price,
     input logic [`ADM_QTY_W-1:0] spec_qty,
     input logic [`ADM_TIME_W-1:0] spec_arrival,
+    input logic spec_arrival_aged,
     input logic resolve_valid,
     input logic [`ADM_SPEC_ID_W-1:0] resolve_id,
     input logic resolve_commit,
@@ -34,7 +36,11 @@ module adm_ingress_checker #(
     input logic [`ADM_STATE_W-1:0] status_lookup_state,
     input logic tail_expected_reg,
     input logic head_spec_reg,
-    input logic [GROUP_W-1:0] head_group_reg
+    input logic [GROUP_W-1:0] head_group_reg,
+    input logic head_beat,
+    input logic spec_start,
+    input logic [`ADM_TIME_W-1:0] head_arrival_reg,
+    input logic head_arrival_aged_reg
 );
 
   default clocking cb @(posedge clk);
@@ -59,6 +65,44 @@ module adm_ingress_checker #(
   assert property (disable iff (1'b0) rst |=> !tail_expected_reg && !head_spec_reg);
 
   default disable iff (rst || rst_sampled);
+
+  // Arrival ages against the full cycle count since reset. An arrival is
+  // aged exactly when the present 2^16-cycle block is at least two blocks
+  // after the arrival's own.
+  localparam BLOCK_SHIFT = `ADM_SERVICE_W;
+  logic [47:0] epoch;
+  logic [63:0] head_cycle;
+  logic [63:0] spec_cycle;
+  wire [63:0] now_cycle = {epoch, timestamp[BLOCK_SHIFT-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      epoch <= '0;
+      head_cycle <= '0;
+      spec_cycle <= '0;
+    end else begin
+      if (&timestamp[BLOCK_SHIFT-1:0]) begin
+        epoch <= epoch + 1'b1;
+      end
+      if (head_beat) begin
+        head_cycle <= now_cycle;
+      end
+      if (spec_start) begin
+        spec_cycle <= now_cycle;
+      end
+    end
+  end
+
+  a_head_arrival_stamp :
+  assert property (head_arrival_reg == head_cycle[`ADM_TIME_W-1:0]);
+  a_head_arrival_aged :
+  assert property (head_arrival_aged_reg ==
+                   ((now_cycle >> BLOCK_SHIFT) >= (head_cycle >> BLOCK_SHIFT) + 2));
+  a_spec_arrival_stamp :
+  assert property (spec_arrival == spec_cycle[`ADM_TIME_W-1:0]);
+  a_spec_arrival_aged :
+  assert property (spec_arrival_aged ==
+                   ((now_cycle >> BLOCK_SHIFT) >= (spec_cycle >> BLOCK_SHIFT) + 2));
 
   // Commits, events and drops
   a_commit_spacing :
@@ -131,6 +175,7 @@ bind adm_ingress adm_ingress_checker #(
 ) u_adm_ingress_checker (
     .clk(clk),
     .rst(rst),
+    .timestamp(timestamp),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tlast(s_axis_tlast),
@@ -150,6 +195,7 @@ bind adm_ingress adm_ingress_checker #(
     .spec_price(spec_price),
     .spec_qty(spec_qty),
     .spec_arrival(spec_arrival),
+    .spec_arrival_aged(spec_arrival_aged),
     .resolve_valid(resolve_valid),
     .resolve_id(resolve_id),
     .resolve_commit(resolve_commit),
@@ -158,5 +204,9 @@ bind adm_ingress adm_ingress_checker #(
     .status_lookup_state(status_lookup_state),
     .tail_expected_reg(tail_expected_reg),
     .head_spec_reg(head_spec_reg),
-    .head_group_reg(head_group_reg)
+    .head_group_reg(head_group_reg),
+    .head_beat(head_beat),
+    .spec_start(spec_start),
+    .head_arrival_reg(head_arrival_reg),
+    .head_arrival_aged_reg(head_arrival_aged_reg)
 );

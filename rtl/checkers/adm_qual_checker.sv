@@ -7,12 +7,17 @@ module adm_qual_checker #(
 ) (
     input wire clk,
     input wire rst,
+    input wire [`ADM_TIME_W-1:0] timestamp,
     input wire desc_valid,
     input wire outright_valid,
     input wire [`ADM_ROW_W-1:0] outright_row,
     input wire spread_valid,
     input wire [`ADM_ROW_W-1:0] spread_row,
     input wire [1:0] desc_count_reg,
+    input wire desc_wr_ptr_reg,
+    input wire [1:0] desc_aged_reg,
+    input wire [1:0] desc_arrival_top,
+    input wire head_aged,
     input wire launch_live_reg,
     input wire qual_valid,
     input wire qual_first,
@@ -27,8 +32,10 @@ module adm_qual_checker #(
     input wire [`ADM_BANKS*`ADM_LEGS_W-1:0] qual_legs,
     input wire pass_valid,
     input wire [GROUP_W-1:0] pass_group,
+    input wire [`ADM_SERVICE_W-1:0] pass_service,
     input wire repend_valid,
     input wire [GROUP_W-1:0] repend_group,
+    input wire repend_arrival_aged,
     input wire squash_valid,
     input wire [GROUP_W-1:0] squash_group
 );
@@ -103,6 +110,39 @@ module adm_qual_checker #(
       desc_valid && !row_start |-> (desc_count_reg < 2'd2))
   else $error("qual: descriptor queue overflow");
 
+  // Aged bits of the queued arrivals. A held entry becomes aged at the end of
+  // a 2^16-cycle block when its top bit differs from the stamp's, and stays
+  // aged. Only entries written since reset are checked, because the queue
+  // array is not reset.
+  wire block_end = &timestamp[`ADM_SERVICE_W-1:0];
+  genvar e;
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_desc_aged
+      wire entry_write = desc_valid && (desc_wr_ptr_reg == e);
+      wire aged_next = desc_aged_reg[e] ||
+          (block_end && (desc_arrival_top[e] != timestamp[`ADM_TIME_W-1]));
+      reg written;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          written <= 1'b0;
+        end else if (entry_write) begin
+          written <= 1'b1;
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (rst || rst_sampled)
+          written && !entry_write |=> desc_aged_reg[e] == $past(aged_next))
+      else $error("qual: aged bit of descriptor entry %0d broke the block rule while held", e);
+    end
+  endgenerate
+
+  // An aged arrival saturates the service time and stays aged in its re-pend
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
+      row_start && head_aged |=> (pass_valid && (pass_service == {`ADM_SERVICE_W{1'b1}})) ||
+      (repend_valid && repend_arrival_aged))
+  else $error("qual: aged arrival gave a service time below the saturation");
+
   // Gate outcomes
   assert property (@(posedge clk) disable iff (rst || rst_sampled) !(pass_valid && squash_valid))
   else $error("qual: launch both passed and dropped");
@@ -155,12 +195,17 @@ bind adm_qual adm_qual_checker #(
 ) u_qual_checker (
     .clk(clk),
     .rst(rst),
+    .timestamp(timestamp),
     .desc_valid(desc_valid),
     .outright_valid(outright_valid),
     .outright_row(outright_row),
     .spread_valid(spread_valid),
     .spread_row(spread_row),
     .desc_count_reg(desc_count_reg),
+    .desc_wr_ptr_reg(desc_wr_ptr_reg),
+    .desc_aged_reg(desc_aged_reg),
+    .desc_arrival_top({desc_mem_reg[1][`ADM_TIME_W-1], desc_mem_reg[0][`ADM_TIME_W-1]}),
+    .head_aged(head_aged),
     .launch_live_reg(launch_live_reg),
     .qual_valid(qual_valid),
     .qual_first(qual_first),
@@ -175,8 +220,10 @@ bind adm_qual adm_qual_checker #(
     .qual_legs(qual_legs),
     .pass_valid(pass_valid),
     .pass_group(pass_group),
+    .pass_service(pass_service),
     .repend_valid(repend_valid),
     .repend_group(repend_group),
+    .repend_arrival_aged(repend_arrival_aged),
     .squash_valid(squash_valid),
     .squash_group(squash_group)
 );

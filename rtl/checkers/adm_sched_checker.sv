@@ -8,6 +8,7 @@ module adm_sched_checker #(
 ) (
     input logic clk,
     input logic rst,
+    input logic [`ADM_TIME_W-1:0] timestamp,
     input logic event_valid,
     input logic [GROUP_W-1:0] event_group,
     input logic cfg_write_valid,
@@ -25,6 +26,8 @@ module adm_sched_checker #(
     input logic desc_spec,
     input logic [`ADM_SPEC_ID_W-1:0] desc_spec_id,
     input logic [GROUPS-1:0] pending,
+    input logic [`ADM_TIME_W-1:0] arrival[GROUPS],
+    input logic [GROUPS-1:0] arrival_aged,
     input logic build_place,
     input logic build_found,
     input logic switch_valid,
@@ -441,6 +444,27 @@ module adm_sched_checker #(
     else $error("sched: pending bit of group %0d set without work", g);
   end
 
+  // Aged bits of the oldest arrivals. A held arrival becomes aged at the end
+  // of a 2^16-cycle block when its top bit differs from the stamp's, and
+  // stays aged. A configuration write alone stamps its own cycle, unaged.
+  localparam TIME_TOP = `ADM_TIME_W - 1;
+  wire block_end = &timestamp[`ADM_SERVICE_W-1:0];
+  for (genvar g = 0; g < GROUPS; g++) begin : g_arrival
+    wire arrival_load = set_now[g] && (!pending[g] || snapshot[g]);
+    wire aged_next = arrival_aged[g] || (block_end && (arrival[g][TIME_TOP] != timestamp[TIME_TOP]));
+    wire write_alone = cfg_write_valid && (cfg_write_group == GROUP_W'(g))
+        && !(event_valid && (event_group == GROUP_W'(g)))
+        && !(repend_valid && (repend_group == GROUP_W'(g)));
+
+    assert property (@(posedge clk) disable iff (rst || rst_sampled)
+        !arrival_load |=> arrival_aged[g] == $past(aged_next))
+    else $error("sched: aged bit of group %0d broke the block rule while its arrival was held", g);
+
+    assert property (@(posedge clk) disable iff (rst || rst_sampled)
+        write_alone && arrival_load |=> !arrival_aged[g] && (arrival[g] == $past(timestamp)))
+    else $error("sched: configuration write of group %0d did not stamp a fresh arrival", g);
+  end
+
   // Descriptor seven cycles after its grant
   assert property (@(posedge clk) disable iff (rst || rst_sampled) desc_valid == grant_history[HISTORY-1])
   else $error("sched: descriptor not seven cycles after its grant");
@@ -477,6 +501,7 @@ bind adm_sched adm_sched_checker #(
 ) u_sched_checker (
     .clk(clk),
     .rst(rst),
+    .timestamp(timestamp),
     .event_valid(event_valid),
     .event_group(event_group),
     .cfg_write_valid(cfg_write_valid),
@@ -494,6 +519,8 @@ bind adm_sched adm_sched_checker #(
     .desc_spec(desc_spec),
     .desc_spec_id(desc_spec_id),
     .pending(pending_reg),
+    .arrival(arrival_reg),
+    .arrival_aged(arrival_aged_reg),
     .build_place(u_calendar.placing),
     .build_found(u_calendar.winner_valid_reg),
     .switch_valid(switch_valid),
