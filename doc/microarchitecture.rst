@@ -148,17 +148,18 @@ Ingress to store, scheduler, qual and csr
      - With ``commit_valid``: the commit is a snapshot start, so the group's
        book is cleared before this entry is written
    * - ``event_valid``, ``event_group``, ``event_seq``, ``event_state``,
-       ``event_arrival``
+       ``event_arrival``, ``event_arrival_aged``
      - A group event (commit or gap), in the same cycle as the commit.
        ``event_seq`` is the new last-event sequence, ``event_state`` the
        state after the event, ``event_arrival`` the ``timestamp`` of the
-       head's acceptance.
+       head's acceptance with its aged bit.
    * - ``drop_valid``, ``drop_group``, ``drop_cause``
      - One dropped packet (causes in ``adm_defs.vh``). A gap is reported
        here with cause ``GAP`` as well as an event. ``drop_group`` is
        meaningless for cause ``UNROUTED``.
    * - ``spec_open``, ``spec_group``, ``spec_id``, ``spec_entry``,
-       ``spec_price``, ``spec_qty``, ``spec_arrival``
+       ``spec_price``, ``spec_qty``, ``spec_arrival``,
+       ``spec_arrival_aged``
      - An open speculation. Raised in the cycle after a head without the
        snapshot flag, with instrument 20 or below and TDEST below
        ``GROUPS``, is accepted for a ``LIVE`` group, and held through the
@@ -205,8 +206,9 @@ Scheduler to store, networks and qual
    * - ``desc_spec``, ``desc_spec_id``, ``desc_overlay_entry``,
        ``desc_overlay_price``, ``desc_overlay_qty``
      - The launch carries this open speculation as an overlay
-   * - ``desc_arrival``
-     - Arrival ``timestamp`` of the oldest event the launch newly reflects
+   * - ``desc_arrival``, ``desc_arrival_aged``
+     - Arrival ``timestamp`` of the oldest event the launch newly reflects,
+       with its aged bit
    * - ``cfg_lookup_group`` → ``cfg_lookup_*``
      - Lookup of the shadow configuration in csr
 
@@ -253,10 +255,11 @@ Qual to conflate, scheduler and csr
      - Six rows of a passed launch in *G* + 17 to *G* + 22, seven banks
        each. ``qual_present`` low means absent (price and the rest are
        then 0).
-   * - ``repend_valid``, ``repend_group``, ``repend_arrival``
+   * - ``repend_valid``, ``repend_group``, ``repend_arrival``,
+       ``repend_arrival_aged``
      - A dropped launch: set the group's pending bit again
    * - ``pass_valid``, ``pass_group``, ``pass_service``
-     - A passed launch and its service time
+     - A passed launch and its service time (16 bits, saturating)
    * - ``squash_valid``, ``squash_group``
      - A launch dropped at the gate
 
@@ -271,7 +274,7 @@ speculations exist by then.
 Csr to the rest
 ~~~~~~~~~~~~~~~
 
-``timestamp`` is a free-running 16-bit cycle counter. ``cfg_write_valid``
+``timestamp`` is a free-running 17-bit cycle counter. ``cfg_write_valid``
 and ``cfg_write_group`` pulse in the cycle after every accepted ``CFG``,
 ``BID_MASK`` or ``ASK_MASK`` write and set the group's pending bit. The
 shadow registers and the lookups change at the end of that cycle, so a write
@@ -315,6 +318,32 @@ than usual.
 A launch carries the speculation only when the group had no pending event in
 the cycle of the grant decision and in *G*, and the same ``spec_id`` is still
 open at *S*.
+
+Arrival times and service time
+------------------------------
+
+An arrival time is the 17-bit ``timestamp`` of the cycle in which the work
+came in, and it travels and is held together with an aged bit. That covers
+the head and speculation arrivals in ingress, each group's oldest arrival,
+the speculation and launch registers and the descriptor in the scheduler,
+and qual's descriptor queue and re-pend. A new stamp (a head, a speculation
+or a configuration write) starts with the bit clear. We split time into
+blocks of 2^16 cycles. In the last cycle of a block (``timestamp[15:0]`` all
+ones), every one of these registers sets its aged bit if the arrival's bit 16
+differs from ``timestamp[16]``, whether it holds the arrival or loads it in
+that cycle, and the bit never clears while the arrival is held. An arrival
+from two or more blocks back is therefore always aged, and one that is not
+aged is less than 2^17 cycles old, so the 17-bit difference
+``timestamp`` − arrival is exact for it.
+
+At the gate qual sets ``pass_service`` to 0xFFFF when the arrival is aged or
+the difference is 65,536 or more, and to the difference otherwise. The
+service time is therefore exact up to 65,534 cycles and reads 0xFFFF from
+65,535 on, however long the wait. ``WORST`` keeps the largest, so it
+saturates in the same way. For example, a head accepted at ``timestamp`` 0x00010 whose launch passes
+131,088 cycles later sees ``timestamp`` 0x00020 again, and the bare
+difference would say 16 cycles. Its arrival became aged at the end of the
+second block, so the service time is 0xFFFF.
 
 Conflate
 --------
