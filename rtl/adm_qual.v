@@ -251,10 +251,22 @@ module adm_qual #(
     end
   end
 
+  // Age of each queued arrival as of the next cycle. The subtract is done a
+  // cycle early so that it stays off the head select, which is safe because
+  // a descriptor is queued at least 8 cycles before its row 0.
+  reg [`ADM_TIME_W-1:0] desc_age_reg[0:1];
+
+  always @(posedge clk) begin : desc_age_scan
+    integer e;
+    for (e = 0; e < 2; e = e + 1) begin
+      desc_age_reg[e] <= timestamp - desc_mem_reg[e][`ADM_TIME_W-1:0] + 1'b1;
+    end
+  end
+
   // Service time, saturating at 2^16 - 1 cycles. An arrival without the aged
-  // bit is less than 2^17 cycles old, so the stamp difference is exact and
-  // its top bit selects the saturation.
-  wire [`ADM_TIME_W-1:0] head_age = timestamp - head_arrival;
+  // bit is less than 2^17 cycles old, so the age is exact and its top bit
+  // selects the saturation.
+  wire [`ADM_TIME_W-1:0] head_age = desc_age_reg[desc_rd_ptr_reg];
   wire [`ADM_SERVICE_W-1:0] head_service = (head_aged || head_age[`ADM_TIME_W-1]) ?
       {`ADM_SERVICE_W{1'b1}} : head_age[`ADM_SERVICE_W-1:0];
 

@@ -18,6 +18,8 @@ module adm_qual_checker #(
     input wire [1:0] desc_aged_reg,
     input wire [1:0] desc_arrival_top,
     input wire head_aged,
+    input wire [`ADM_TIME_W-1:0] head_arrival,
+    input wire [`ADM_TIME_W-1:0] head_age,
     input wire launch_live_reg,
     input wire qual_valid,
     input wire qual_first,
@@ -137,6 +139,11 @@ module adm_qual_checker #(
     end
   endgenerate
 
+  // The age worked out a cycle early is the head's age at its gate
+  assert property (@(posedge clk) disable iff (rst || rst_sampled)
+      row_start |-> head_age == timestamp - head_arrival)
+  else $error("qual: head age %0d differs from the stamp difference", head_age);
+
   // An aged arrival saturates the service time and stays aged in its re-pend
   assert property (@(posedge clk) disable iff (rst || rst_sampled)
       row_start && head_aged |=> (pass_valid && (pass_service == {`ADM_SERVICE_W{1'b1}})) ||
@@ -206,6 +213,8 @@ bind adm_qual adm_qual_checker #(
     .desc_aged_reg(desc_aged_reg),
     .desc_arrival_top({desc_mem_reg[1][`ADM_TIME_W-1], desc_mem_reg[0][`ADM_TIME_W-1]}),
     .head_aged(head_aged),
+    .head_arrival(head_arrival),
+    .head_age(head_age),
     .launch_live_reg(launch_live_reg),
     .qual_valid(qual_valid),
     .qual_first(qual_first),
