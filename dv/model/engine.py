@@ -90,6 +90,7 @@ class GroupModel:
         if stamp in self.events:
             self._cache = {}
         self.last_event = stamp
+        self.expected = (stamp + 1) & SEQ_MASK
         self.history = True
         self.events[stamp] = (tuple(self.book), self.state)
         self.event_count += 1
@@ -97,7 +98,6 @@ class GroupModel:
     def commit(self, entry, price, qty, seq):
         self.book[entry] = (pricing.to_signed(price), qty)
         self.last_commit = seq
-        self.expected = (seq + 1) & SEQ_MASK
         self.record_event(seq)
 
     def implied_at(self, stamp, cfg):

@@ -479,7 +479,7 @@ def test_sync_rows():
     model.update(0, 0, BID, 100, 5, 20, snapshot=True, start=True)
     assert model.update(0, 1, ASK, 98, 3, 23) == 'gap'
     assert model.state(0) == STALE
-    assert model.last_event(0) == 23 and model.expected(0) == 21
+    assert model.last_event(0) == 23 and model.expected(0) == 24
     assert model.last(0) == 20
 
 
@@ -499,6 +499,7 @@ def test_live_rows():
 
     assert model.update(0, 1, ASK, 95, 3, 105) == 'gap'
     assert model.state(0) == STALE
+    assert model.expected(0) == 106 and model.last(0) == 103
     assert model.final(0) == [None] * ENTRIES
     assert model.implied_at(0, 105) == [None] * ENTRIES
     assert model.implied_at(0, 103)[entry_of(S(0, 1), BID)] == Quote(
@@ -532,6 +533,29 @@ def test_snapshot_start_newness():
                         start=True) == 'duplicate'
     assert model.update(0, 2, BID, 1, 1, 301, snapshot=True,
                         start=True) == 'commit'
+
+
+def test_expected_follows_last_event():
+    model = EngineModel()
+    assert model.update(0, 0, BID, 100, 5, 0x1000, snapshot=True, start=True,
+                        end=True) == 'commit'
+    assert model.update(0, 1, ASK, 98, 3, 0x1001) == 'commit'
+    assert model.update(0, 1, ASK, 97, 3, 0x1003) == 'gap'
+    assert model.expected(0) == 0x1004
+
+    # Drops in STALE leave it
+    assert model.update(0, 1, ASK, 97, 3, 0x1002) == 'stale'
+    assert model.update(0, 1, ASK, 97, 3, 0x1003, snapshot=True,
+                        start=True) == 'duplicate'
+    assert model.expected(0) == 0x1004
+
+    # A snapshot from EXPECTED rebuilds the group, one from EXPECTED - 2
+    # would not
+    assert model.update(0, 0, BID, 101, 5, 0x1004, snapshot=True,
+                        start=True) == 'commit'
+    assert model.update(0, 1, ASK, 99, 3, 0x1005, snapshot=True,
+                        end=True) == 'commit'
+    assert model.state(0) == LIVE and model.expected(0) == 0x1006
 
 
 def test_drop_order():

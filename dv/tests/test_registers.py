@@ -349,8 +349,10 @@ async def test_status_per_row(dut):
             await env.send_update(group, seq % 6, seq & 1, 99000 + 10 * (seq % 6) + 3 * (seq & 1), 4, seq, **flags)
         await env.drain()
         await env.wait_quiet(30)
-        if commit:
+        # EXPECTED follows every event, LAST only the commits
+        if commit or counter == "GAPS":
             status["EXPECTED"] = (seq + 1) & beats.MASK32
+        if commit:
             status["LAST"] = seq & beats.MASK32
         status["STATE"] = state
         if counter:
@@ -440,7 +442,7 @@ async def test_gap_at_window_edge(dut):
     await env.wait_quiet(30)
     assert env.packets[-1].outcome == "gap"
     assert await env.group_reg(group, beats.STATE) == beats.STATE_STALE
-    assert await env.group_reg(group, beats.EXPECTED) == 0x73
+    assert await env.group_reg(group, beats.EXPECTED) == far + 1
     assert await env.group_reg(group, beats.LAST) == 0x72
     assert await env.group_reg(group, beats.GAPS) == 1
 
