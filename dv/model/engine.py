@@ -80,9 +80,11 @@ class GroupModel:
         self.cfg = dict(CFG_RESET)
         self.counters = {cause: 0 for cause in CAUSES}
 
-        # Book and state after every event, by stamp. Sequences only repeat
-        # after a wrap, and then the latest record is the one that counts.
+        # Book and state after every event, by stamp, and the event's place
+        # in the group's own order. Sequences only repeat after a wrap, and
+        # then the latest record is the one that counts.
         self.events = {0: (tuple(self.book), STALE)}
+        self.positions = {0: 0}
         self.event_count = 0
         self._cache = {}
 
@@ -94,6 +96,7 @@ class GroupModel:
         self.history = True
         self.events[stamp] = (tuple(self.book), self.state)
         self.event_count += 1
+        self.positions[stamp] = self.event_count
 
     def commit(self, entry, price, qty, seq):
         self.book[entry] = (pricing.to_signed(price), qty)
@@ -208,6 +211,11 @@ class EngineModel:
         None when the group never had an event with that sequence."""
         g = self.group[group]
         return g.implied_at(stamp & SEQ_MASK, g.cfg if cfg is None else cfg)
+
+    def event_position(self, group, stamp):
+        """Place of the group's event with this stamp in its event order
+        (0 before the first event), or None when there is no such event."""
+        return self.group[group].positions.get(stamp & SEQ_MASK)
 
     def final(self, group):
         g = self.group[group]

@@ -558,6 +558,30 @@ def test_expected_follows_last_event():
     assert model.state(0) == LIVE and model.expected(0) == 0x1006
 
 
+def test_event_order_across_jumps():
+    model = EngineModel()
+    stamps = [0x10, 0x11, 0x12, 0x70000000, 0xE0000000, 0xE0000001]
+    model.update(0, 0, BID, 100, 5, stamps[0], snapshot=True, start=True,
+                 end=True)
+    model.update(0, S(0, 1), ASK, 40, 5, stamps[1])
+    model.update(0, S(0, 1), ASK, 40, 0, stamps[2])
+    model.update(0, 0, BID, 100, 5, stamps[3], snapshot=True, start=True,
+                 end=True)
+    model.update(0, 0, BID, 100, 5, stamps[4], snapshot=True, start=True)
+    model.update(0, S(0, 1), ASK, 40, 5, stamps[5], snapshot=True, end=True)
+    positions = [model.event_position(0, stamp) for stamp in stamps]
+    assert positions == [1, 2, 3, 4, 5, 6]
+    assert model.event_position(0, 0) == 0
+    assert model.event_position(0, 0x13) is None
+
+    # Serial order alone would put the last stamp before the second
+    assert (stamps[5] - stamps[1]) & 0x80000000
+    entry = entry_of(1, BID)
+    assert model.implied_at(0, stamps[1])[entry] == Quote(60, 5, 1, 2)
+    assert model.implied_at(0, stamps[3])[entry] is None
+    assert model.implied_at(0, stamps[5])[entry] == Quote(60, 5, 1, 2)
+
+
 def test_drop_order():
     model = EngineModel(groups=4)
     snapshot(model, 0, [(0, BID, 100, 5)], 10)

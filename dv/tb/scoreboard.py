@@ -3,7 +3,7 @@
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from model import pricing
-from model.engine import LIVE, serial_diff
+from model.engine import LIVE
 
 INSTRUMENT_NAMES = (['outright %d' % k for k in range(pricing.OUTRIGHTS)]
                     + ['spread %d-%d' % pair for pair in pricing.SPREAD_PAIRS])
@@ -108,11 +108,16 @@ class Scoreboard:
         if q.delete:
             self.deletes += 1
 
-        # Stamps never decrease per entry
+        # Stamps never decrease per entry. We order them by the group's own
+        # event order, because serial order is not transitive: stamps that
+        # span 2^31 or more over a few legal jumps look as if they went back.
+        position = self.model.event_position(q.group, q.stamp)
+        if position is None:
+            self.fail('%s: no event of the group has this sequence' % where)
         previous = self.last_stamp[q.group][q.entry]
-        if previous is not None and serial_diff(q.stamp, previous) >> 31:
-            self.fail('%s: stamp went back from %d' % (where, previous))
-        self.last_stamp[q.group][q.entry] = q.stamp
+        if previous is not None and position < previous[1]:
+            self.fail('%s: stamp went back from %d' % (where, previous[0]))
+        self.last_stamp[q.group][q.entry] = (q.stamp, position)
 
         # Nothing unchanged is sent
         if observed == self.last_sent[q.group][q.entry]:
