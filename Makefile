@@ -131,6 +131,7 @@ SEED.test_store := 2111
 SEED.test_sched := 2203
 SEED.test_net := 2309
 SEED.test_conflate := 2417
+SEED.test_recovery := 1811
 SEED.test_model := 0
 
 # Top-level modules that run at the formal size
