@@ -132,6 +132,7 @@ SEED.test_sched := 2203
 SEED.test_net := 2309
 SEED.test_conflate := 2417
 SEED.test_recovery := 1811
+SEED.test_stamp_order := 1901
 SEED.test_model := 0
 
 # Top-level modules that run at the formal size
