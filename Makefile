@@ -133,6 +133,7 @@ SEED.test_net := 2309
 SEED.test_conflate := 2417
 SEED.test_recovery := 1811
 SEED.test_stamp_order := 1901
+SEED.test_worst := 1913
 SEED.test_model := 0
 
 # Top-level modules that run at the formal size
@@ -140,13 +141,14 @@ GROUPS.test_soak := 4
 GROUPS.test_counters := 4
 GROUPS.test_coverage_unrouted := 4
 GROUPS.test_service_cases := 4
+GROUPS.test_worst := 4
 
 TOP_TESTS := $(basename $(notdir $(wildcard dv/tests/test_*.py)))
 UNIT_TESTS := $(wildcard dv/unit/*/test_*.py)
 
 # The longest modules, longest first. Test and mutant runs start them ahead
 # of the rest, so that their last jobs end close together.
-TEST_FIRST := test_counters test_store test_config test_random test_service \
+TEST_FIRST := test_counters test_worst test_store test_config test_random test_service \
 	test_targets test_soak test_weights test_service_cases
 
 # Top-level tests that run once more from a random start state
