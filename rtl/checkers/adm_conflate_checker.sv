@@ -14,6 +14,7 @@ module adm_conflate_checker #(
     input wire qual_last,
     input wire [`ADM_ROW_W-1:0] qual_row,
     input wire [GROUP_W-1:0] qual_group,
+    input wire [`ADM_SEQ_W-1:0] qual_stamp,
     input wire [GROUPS*`ADM_ENTRIES-1:0] dirty_reg,
     input wire [GROUPS*`ADM_ENTRIES-1:0] latest_valid_reg,
     input wire [GROUPS*`ADM_ENTRIES-1:0] sent_valid_reg,
@@ -76,7 +77,6 @@ module adm_conflate_checker #(
   reg [FLAGS-1:0] shadow_present_reg;
   reg [FLAGS-1:0] shadow_seen_reg;
   reg [VALUE_W-1:0] shadow_value_reg[0:FLAGS-1];
-  reg [`ADM_SEQ_W-1:0] shadow_stamp_reg[0:FLAGS-1];
 
   localparam INDEX_W = $clog2(FLAGS);
   wire [INDEX_W-1:0] beat_index = beat_group * ENTRIES + {{(INDEX_W - `ADM_ENTRY_W) {1'b0}}, beat_entry};
@@ -84,26 +84,79 @@ module adm_conflate_checker #(
   wire [3:0] beat_group_field = m_axis_tdata[`ADM_QUOTE_GROUP];
   wire beat_repeat = beat_delete ? !shadow_present_reg[beat_index] :
       (shadow_present_reg[beat_index] && (shadow_value_reg[beat_index] == beat_value));
-  // Serial arithmetic: only the sign of the difference counts
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`ADM_SEQ_W-1:0] beat_step = beat_stamp - shadow_stamp_reg[beat_index];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire beat_behind = shadow_seen_reg[beat_index] && beat_step[`ADM_SEQ_W-1];
   wire beat_malformed = (beat_entry >= ENTRIES) || (m_axis_tdata[63] != 1'b0) ||
       (m_axis_tdata[95:76] != 20'd0) || (({4'd0, beat_group_field} >> GROUP_W) != 8'd0) ||
       (beat_delete ? (beat_value != {VALUE_W{1'b0}}) :
        ((m_axis_tdata[`ADM_QUOTE_QTY] == 0) || (m_axis_tdata[`ADM_QUOTE_GEN] == 0) ||
         (m_axis_tdata[`ADM_QUOTE_LEGS] < 2)));
+  wire beat_placed = beat_take && (beat_entry < ENTRIES) && (int'(beat_group) < GROUPS);
 
-  always @(posedge clk) begin
+  // Launch order per group
+  // Serial order is not transitive, so a beat's stamp is never compared with
+  // the entry's last one. The launches of a group are numbered in the order
+  // they enter, a run of launches with one stamp sharing a number, and each
+  // stamp keeps the numbers it was given. A beat must carry the stamp of a
+  // launch numbered at or after the one its entry was last sent from.
+  localparam KEY_W = GROUP_W + `ADM_SEQ_W;
+  int launch_numbers[logic [KEY_W-1:0]][$];
+  int launch_count[GROUPS];
+  logic [`ADM_SEQ_W-1:0] launch_stamp[GROUPS];
+  int shadow_number[FLAGS];
+  wire [KEY_W-1:0] beat_key = {beat_group, beat_stamp};
+  wire [KEY_W-1:0] qual_key = {qual_group, qual_stamp};
+
+  // Earliest number at or after from, -1 for none
+  function automatic int first_number(input int numbers[$], input int from);
+    foreach (numbers[i]) begin
+      if (numbers[i] >= from) return numbers[i];
+    end
+    return -1;
+  endfunction
+
+  // A beat is placed before this cycle's launch joins
+  always @(posedge clk) begin : shadow_update
+    int number;
     if (rst) begin
       shadow_present_reg <= {FLAGS{1'b0}};
       shadow_seen_reg <= {FLAGS{1'b0}};
-    end else if (beat_take) begin
-      shadow_present_reg[beat_index] <= !beat_delete;
-      shadow_seen_reg[beat_index] <= 1'b1;
-      shadow_value_reg[beat_index] <= beat_value;
-      shadow_stamp_reg[beat_index] <= beat_stamp;
+      launch_numbers.delete();
+      for (int g = 0; g < GROUPS; g++) begin
+        launch_count[g] <= 0;
+      end
+    end else begin
+      if (beat_take) begin
+        shadow_present_reg[beat_index] <= !beat_delete;
+        shadow_value_reg[beat_index]   <= beat_value;
+      end
+
+      if (beat_placed) begin
+        number = -1;
+        if (launch_numbers.exists(beat_key)) begin
+          number = first_number(launch_numbers[beat_key],
+                                shadow_seen_reg[beat_index] ? shadow_number[beat_index] : 0);
+        end
+        a_stamp_order :
+        assert (number >= 0)
+        else
+          $error(
+              "conflate: group %0d entry %0d stamp %0h is of no launch since its last beat",
+              beat_group,
+              beat_entry,
+              beat_stamp
+          );
+        if (number >= 0) begin
+          shadow_seen_reg[beat_index] <= 1'b1;
+          shadow_number[beat_index]   <= number;
+        end
+      end
+
+      if (qual_valid && qual_first &&
+          ((launch_count[qual_group] == 0) || (qual_stamp != launch_stamp[qual_group]))) begin
+        if (!launch_numbers.exists(qual_key)) launch_numbers[qual_key] = {};
+        launch_numbers[qual_key].push_back(launch_count[qual_group]);
+        launch_count[qual_group] <= launch_count[qual_group] + 1;
+        launch_stamp[qual_group] <= qual_stamp;
+      end
     end
   end
 
@@ -126,9 +179,6 @@ module adm_conflate_checker #(
 
   assert property (@(posedge clk) disable iff (rst || rst_sampled) beat_take |-> !beat_repeat)
   else $error("conflate: group %0d entry %0d sent equal to its last value", beat_group, beat_entry);
-
-  assert property (@(posedge clk) disable iff (rst || rst_sampled) beat_take |-> !beat_behind)
-  else $error("conflate: stamp went backwards on group %0d entry %0d", beat_group, beat_entry);
 
   assert property (@(posedge clk) disable iff (rst || rst_sampled) m_axis_tvalid |-> !beat_malformed)
   else $error("conflate: malformed beat");
@@ -218,6 +268,7 @@ bind adm_conflate adm_conflate_checker #(
     .qual_last(qual_last),
     .qual_row(qual_row),
     .qual_group(qual_group),
+    .qual_stamp(qual_stamp),
     .dirty_reg(dirty_reg),
     .latest_valid_reg(latest_valid_reg),
     .sent_valid_reg(sent_valid_reg),
