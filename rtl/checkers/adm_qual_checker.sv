@@ -43,27 +43,6 @@ module adm_qual_checker #(
 
   wire row_start = outright_valid && (outright_row == {`ADM_ROW_W{1'b0}});
 
-  // Passed stamps per group
-  // A LIVE launch starts the reference, and from then on every passed launch
-  // moves it. A group without history launches with stamp 0 while STALE, and
-  // its first snapshot may carry any sequence.
-  reg [GROUPS-1:0] stamp_seen_reg;
-  reg [`ADM_SEQ_W-1:0] stamp_last_reg[0:GROUPS-1];
-  // Serial arithmetic: only the sign of the difference counts
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`ADM_SEQ_W-1:0] stamp_step = qual_stamp - stamp_last_reg[qual_group];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire stamp_behind = stamp_seen_reg[qual_group] && stamp_step[`ADM_SEQ_W-1];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      stamp_seen_reg <= {GROUPS{1'b0}};
-    end else if (qual_valid && qual_first && (launch_live_reg || stamp_seen_reg[qual_group])) begin
-      stamp_seen_reg[qual_group] <= 1'b1;
-      stamp_last_reg[qual_group] <= qual_stamp;
-    end
-  end
-
   // Absent banks carry zeros
   reg absent_dirty;
   integer b;
@@ -143,9 +122,6 @@ module adm_qual_checker #(
 
   assert property (@(posedge clk) disable iff (rst || rst_sampled) qual_valid |-> !absent_dirty)
   else $error("qual: absent result with a value, or a present one with quantity 0");
-
-  assert property (@(posedge clk) disable iff (rst || rst_sampled) qual_valid && qual_first |-> !stamp_behind)
-  else $error("qual: passed stamp went backwards for group %0d", qual_group);
 
 endmodule
 

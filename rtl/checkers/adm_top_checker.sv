@@ -2,7 +2,8 @@
 `include "adm_defs.vh"
 
 module adm_top_checker #(
-    parameter GROUPS = 16
+    parameter GROUPS  = 16,
+    parameter GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1
 ) (
     input logic clk,
     input logic rst,
@@ -27,7 +28,13 @@ module adm_top_checker #(
     input logic [`ADM_AXIL_DATA_W-1:0] s_axil_rdata,
     input logic [1:0] s_axil_rresp,
     input logic launch_trace_valid,
-    input logic [3:0] launch_trace_group
+    input logic [3:0] launch_trace_group,
+    input logic event_valid,
+    input logic [GROUP_W-1:0] event_group,
+    input logic qual_valid,
+    input logic qual_first,
+    input logic [GROUP_W-1:0] qual_group,
+    input logic [`ADM_SEQ_W-1:0] qual_stamp
 );
 
   // Reset as the design's flops saw it at the last edge. The simulator tests
@@ -135,35 +142,98 @@ module adm_top_checker #(
       quote_legs == ((quote_instr < `ADM_OUTRIGHTS && quote_gen == 2'd2) ? 2'd3 : 2'd2))
   else $error("top: quote with zero quantity or wrong generation or legs");
 
-  // Stamps never decrease per entry, in serial arithmetic
-  logic stamp_seen[16][`ADM_ENTRIES];
-  logic [`ADM_SEQ_W-1:0] stamp_last[16][`ADM_ENTRIES];
-  logic [`ADM_SEQ_W-1:0] stamp_step;
-  logic stamp_backwards;
+  // Group event order
+  // Serial order is not transitive, so two stamps are never compared. The
+  // events of a group are numbered in order, and each sequence keeps the
+  // numbers it was given. Number 0 stands for the time before the first
+  // event, when a group launches with stamp 0. A stamp must belong to an event
+  // numbered at or after a floor. An event comes in the cycle after its tail.
+  logic [`ADM_SEQ_W-1:0] event_seq;
+  logic [3+`ADM_SEQ_W:0] event_key;
+  logic [3+`ADM_SEQ_W:0] launch_key;
+  logic [3+`ADM_SEQ_W:0] quote_key;
+  int event_numbers[logic [3+`ADM_SEQ_W:0]][$];
+  int event_count[16];
+  int launch_number[16];
+  logic quote_seen[16][`ADM_ENTRIES];
+  int quote_number[16][`ADM_ENTRIES];
   logic quote_taken;
 
+  assign event_seq   = s_axis_beat_last[`ADM_TAIL_SEQ];
+  assign event_key   = {4'(event_group), event_seq};
+  assign launch_key  = {4'(qual_group), qual_stamp};
+  assign quote_key   = {quote_group, quote_stamp};
   assign quote_taken = m_axis_tvalid && m_axis_tready;
-  assign stamp_step = quote_stamp - stamp_last[quote_group][quote_entry];
-  assign stamp_backwards = $signed(stamp_step) < 0;
 
+  // Earliest number at or after from, -1 for none
+  function automatic int first_number(input int numbers[$], input int from);
+    foreach (numbers[i]) begin
+      if (numbers[i] >= from) return numbers[i];
+    end
+    return -1;
+  endfunction
+
+  // Passed launches and quotes are placed before this cycle's event joins
   always_ff @(posedge clk) begin
+    int number;
     if (rst) begin
+      event_numbers.delete();
       for (int g = 0; g < 16; g++) begin
+        event_numbers[{4'(g), `ADM_SEQ_W'(0)}] = {0};
+        event_count[g]   <= 1;
+        launch_number[g] <= 0;
         for (int e = 0; e < `ADM_ENTRIES; e++) begin
-          stamp_seen[g][e] <= 1'b0;
+          quote_seen[g][e] <= 1'b0;
         end
       end
-    end else if (quote_taken && quote_entry < `ADM_ENTRIES) begin
-      stamp_seen[quote_group][quote_entry] <= 1'b1;
-      stamp_last[quote_group][quote_entry] <= quote_stamp;
+    end else begin
+      if (qual_valid && qual_first) begin
+        number = -1;
+        if (event_numbers.exists(launch_key)) begin
+          number = first_number(event_numbers[launch_key], launch_number[qual_group]);
+        end
+        a_launch_order :
+        assert (number >= 0)
+        else
+          $error(
+              "top: group %0d passed a launch with stamp %0h, of no event since its last launch",
+              qual_group,
+              qual_stamp
+          );
+        if (number >= 0) launch_number[qual_group] <= number;
+      end
+
+      // Stamps never go back to an earlier event per entry
+      if (quote_taken && quote_entry < `ADM_ENTRIES) begin
+        number = -1;
+        if (event_numbers.exists(quote_key)) begin
+          number = first_number(
+            event_numbers[quote_key],
+            quote_seen[quote_group][quote_entry] ? quote_number[quote_group][quote_entry] : 0
+          );
+        end
+        a_stamp_order :
+        assert (number >= 0)
+        else
+          $error(
+              "top: group %0d entry %0d stamp %0h is of no event since its last quote",
+              quote_group,
+              quote_entry,
+              quote_stamp
+          );
+        if (number >= 0) begin
+          quote_seen[quote_group][quote_entry]   <= 1'b1;
+          quote_number[quote_group][quote_entry] <= number;
+        end
+      end
+
+      if (event_valid) begin
+        if (!event_numbers.exists(event_key)) event_numbers[event_key] = {};
+        event_numbers[event_key].push_back(event_count[event_group]);
+        event_count[event_group] <= event_count[event_group] + 1;
+      end
     end
   end
-
-  a_stamp_order :
-  assert property (@(posedge clk) disable iff (rst || rst_sampled)
-      quote_taken && quote_entry < `ADM_ENTRIES && stamp_seen[quote_group][quote_entry] |->
-      !stamp_backwards)
-  else $error("top: stamp went backwards on group %0d entry %0d", quote_group, quote_entry);
 
   // Configuration responses
   a_b_hold :
@@ -197,7 +267,8 @@ module adm_top_checker #(
 endmodule
 
 bind adm_top adm_top_checker #(
-    .GROUPS(GROUPS)
+    .GROUPS (GROUPS),
+    .GROUP_W(GROUP_W)
 ) u_top_checker (
     .clk(clk),
     .rst(rst),
@@ -222,5 +293,11 @@ bind adm_top adm_top_checker #(
     .s_axil_rdata(s_axil_rdata),
     .s_axil_rresp(s_axil_rresp),
     .launch_trace_valid(launch_trace_valid),
-    .launch_trace_group(launch_trace_group)
+    .launch_trace_group(launch_trace_group),
+    .event_valid(event_valid),
+    .event_group(event_group),
+    .qual_valid(qual_valid),
+    .qual_first(qual_first),
+    .qual_group(qual_group),
+    .qual_stamp(qual_stamp)
 );
