@@ -92,10 +92,16 @@ module adm_book_publish_checker #(
     end
   end
 
-  // Picks in flight, with the beats they must produce
+  // Picks in flight, with the beats they must produce. The first pick of a
+  // group after an OUT_SEQ write counts from the written value, and every
+  // other pick from the update sent before it.
   logic [DATA_W-1:0] pick_head[PICKS];
   logic [DATA_W-1:0] pick_tail[PICKS];
   logic [GROUP_W-1:0] pick_group[PICKS];
+  logic [PICKS-1:0] pick_rebased;
+  logic [SEQ_W-1:0] pick_base[PICKS];
+  logic [GROUPS-1:0] rebase_pending;
+  logic [SEQ_W-1:0] rebase_value[GROUPS];
   logic [2:0] pick_count;
   logic [1:0] pick_rd;
   logic [1:0] pick_wr;
@@ -126,12 +132,21 @@ module adm_book_publish_checker #(
       pick_count <= '0;
       pick_rd <= '0;
       pick_wr <= '0;
+      rebase_pending <= '0;
     end else begin
       if (pick_fire) begin
         pick_head[pick_wr] <= expect_head;
         pick_tail[pick_wr] <= expect_tail;
         pick_group[pick_wr] <= a_group_reg;
+        pick_rebased[pick_wr] <= rebase_pending[a_group_reg];
+        pick_base[pick_wr] <= rebase_value[a_group_reg];
         pick_wr <= pick_wr + 1'b1;
+        rebase_pending[a_group_reg] <= 1'b0;
+      end
+      // A write in the cycle of a pick reaches only the picks after it
+      if (seq_write_valid) begin
+        rebase_pending[seq_write_group] <= 1'b1;
+        rebase_value[seq_write_group]   <= seq_write_value;
       end
       if (tail_take) begin
         pick_rd <= pick_rd + 1'b1;
@@ -157,12 +172,9 @@ module adm_book_publish_checker #(
     end
   end
 
-  // Shadow of each group's output sequence, rebased by a register write.
-  // Updates picked before the write keep the old numbering.
+  // Shadow of each group's output sequence
   logic [SEQ_W-1:0] sent_seq[GROUPS];
   logic [GROUPS-1:0] seq_known;
-  logic [GROUPS-1:0] rebase_pending;
-  logic [SEQ_W-1:0] rebase_value[GROUPS];
   logic [GROUPS-1:0] in_snapshot;
   logic [GROUPS-1:0] broken_snapshot;
   logic [ENTRY_W-1:0] snapshot_entry[GROUPS];
@@ -174,14 +186,14 @@ module adm_book_publish_checker #(
   wire [SEQ_W-1:0] last_seq = sent_seq[tail_group];
   wire old_step_ok = !seq_known[tail_group] || (tail_seq == last_seq + 1'b1) ||
       (gap_shape && (tail_seq == last_seq + 2'd2));
-  wire rebase_step_ok = (tail_seq == rebase_value[tail_group] + 1'b1) ||
-      (gap_shape && (tail_seq == rebase_value[tail_group] + 2'd2));
-  wire seq_step_ok = old_step_ok || (rebase_pending[tail_group] && rebase_step_ok);
+  wire [SEQ_W-1:0] tail_base = pick_base[pick_rd];
+  wire rebase_step_ok = (tail_seq == tail_base + 1'b1) ||
+      (gap_shape && (tail_seq == tail_base + 2'd2));
+  wire seq_step_ok = pick_rebased[pick_rd] ? rebase_step_ok : old_step_ok;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       seq_known <= '0;
-      rebase_pending <= '0;
       in_snapshot <= '0;
       broken_snapshot <= '0;
     end else begin
@@ -191,9 +203,6 @@ module adm_book_publish_checker #(
       if (tail_take) begin
         sent_seq[tail_group]  <= tail_seq;
         seq_known[tail_group] <= 1'b1;
-        if (rebase_pending[tail_group] && rebase_step_ok) begin
-          rebase_pending[tail_group] <= 1'b0;
-        end
         if (head_seen[`BOOK_TOB_SNAPSHOT]) begin
           snapshot_entry[tail_group] <= {head_seen[`BOOK_TOB_INSTR], head_seen[`BOOK_TOB_SIDE]};
         end
@@ -206,10 +215,6 @@ module adm_book_publish_checker #(
         if (head_seen[`BOOK_TOB_SNAPSHOT] && m_axis_tob_tdata[`BOOK_TOB_START]) begin
           broken_snapshot[tail_group] <= !publish_enable[tail_group];
         end
-      end
-      if (seq_write_valid) begin
-        rebase_pending[seq_write_group] <= 1'b1;
-        rebase_value[seq_write_group]   <= seq_write_value;
       end
     end
   end
