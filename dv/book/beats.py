@@ -219,6 +219,7 @@ class Update:
     end: bool
     seq: int
     edge: int = 0
+    offered: int = None
 
     @property
     def value(self):
@@ -239,9 +240,11 @@ class Update:
                 f"price {self.price} qty {self.qty}" + (f" {'+'.join(flags)}" if flags else ""))
 
 
-def decode_update(head, tail, tdest, edge=0):
+def decode_update(head, tail, tdest, edge=0, offered=None):
     """Update of a head and a tail beat, and the list of format faults
-    (reserved bits, the error flag, an instrument past 20)."""
+    (reserved bits, the error flag, an instrument past 20). edge is the
+    tail's handshake and offered the edge at which the head was first
+    offered."""
     faults = []
     instr = (head >> 56) & 0x1F
     if instr >= INSTRUMENTS:
@@ -254,5 +257,6 @@ def decode_update(head, tail, tdest, edge=0):
         faults.append(f"tail reserved bits {tail >> 35:#x}")
     update = Update(group=tdest, entry=entry_of(instr, (head >> 61) & 1), price=to_signed(head),
                     qty=(head >> 32) & QTY_MAX, snapshot=bool((head >> 62) & 1),
-                    start=bool((tail >> 32) & 1), end=bool((tail >> 33) & 1), seq=tail & MASK32, edge=edge)
+                    start=bool((tail >> 32) & 1), end=bool((tail >> 33) & 1), seq=tail & MASK32, edge=edge,
+                    offered=offered)
     return update, faults

@@ -561,8 +561,10 @@ class BookEnv:
     async def access_raw(self, write=None, read=None, at=None, read_delay=0, wstrb=0xF):
         """Drive one write (addr, value) and or one read directly, offered
         from edge at (default the next one), the read read_delay edges
-        later. Returns (bresp, rdata, rresp, edges) with the handshake edge
-        of each channel ('aw', 'w', 'ar', 'b', 'r')."""
+        later. A value that is a function is called when the write is first
+        driven, with every edge before its first offer processed. Returns
+        (bresp, rdata, rresp, edges) with the handshake edge of each channel
+        ('aw', 'w', 'ar', 'b', 'r')."""
         await self.axil.wait()
         access = _RawAccess(write, read, at, read_delay, wstrb)
         self._raw.append(access)
@@ -973,6 +975,7 @@ class BookEnv:
         if not ready:
             self._tob_stalled = word
             return
+        offered = self._tob_valid_since
         self._tob_stalled = None
         self._tob_valid_since = None
         tdata, tlast, tdest = word
@@ -980,17 +983,17 @@ class BookEnv:
             if tlast:
                 self._violation(edge, f"m_axis_tob tail {tdata:#x} with no head")
                 return
-            self._tob_head = (tdata, tlast, tdest, edge)
+            self._tob_head = (tdata, tlast, tdest, edge, offered)
             return
-        head, _, head_dest, _ = self._tob_head
+        head, _, head_dest, _, head_offered = self._tob_head
         self._tob_head = None
         if not tlast:
             self._violation(edge, f"m_axis_tob head {head:#x} followed by another head")
-            self._tob_head = (tdata, tlast, tdest, edge)
+            self._tob_head = (tdata, tlast, tdest, edge, offered)
             return
         if tdest != head_dest:
             self._violation(edge, f"m_axis_tob TDEST {head_dest} on the head and {tdest} on the tail")
-        update, faults = beats.decode_update(head, tdata, head_dest, edge)
+        update, faults = beats.decode_update(head, tdata, head_dest, edge, head_offered)
         if faults:
             self._violation(edge, f"m_axis_tob update {update}: {', '.join(faults)}")
         try:
@@ -1061,6 +1064,9 @@ class BookEnv:
             if self._raw[0].at is None or self._raw[0].at <= next_edge:
                 self._raw_active = self._raw.popleft()
                 self._raw_active.read_from = next_edge + self._raw_active.read_delay
+                write = self._raw_active.write
+                if write is not None and callable(write[1]):
+                    self._raw_active.write = (write[0], write[1]())
         access = self._raw_active
         if access is not None:
             if access.write is not None:
