@@ -144,6 +144,21 @@ of a ``LIVE`` enabled group, so a change that one of these covers may not
 be sent again after it. Every published value is thus a value that the
 model's book held after a whole message, since the entry was last sent.
 
+An ``OUT_SEQ`` write takes effect for the picks from two cycles after its
+handshake, and the port does not show when an update was picked. The
+monitor therefore notes the edge at which each head was first offered. An
+update first offered no later than the cycle after the write was picked
+before the write took effect, so it must fit a point ahead of the write and
+keep the old numbering. The first update of the group offered later may fit
+either side, because its pick can meet the write. Every update after that
+one must fit behind the write and count from the written value, and once an
+update has taken the written numbering the old one never returns. This
+takes an update to reach the port within two cycles of its pick while the
+port is ready, which the specification does not state. After a stall of
+``m_axis_tob`` in the 256 cycles up to the write we allow two such updates,
+the one picked behind the update held on the port and the one that meets
+the write.
+
 After quiescence the scoreboard reports changes, gap updates and snapshots
 still owed and last values that differ from the model's top. ``check_all``
 then reads every counter, ``STATE``, ``ORDER_COUNT``, ``LEAF_COUNT``, the

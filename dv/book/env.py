@@ -974,6 +974,7 @@ class BookEnv:
             self._tob_valid_since = edge
         if not ready:
             self._tob_stalled = word
+            self.scoreboard.stall(edge)
             return
         offered = self._tob_valid_since
         self._tob_stalled = None

@@ -7,6 +7,16 @@ from book.beats import ENTRIES, LIVE, STALE, SYNC
 
 ZERO = ((0, 0),) * ENTRIES
 
+# Updates of a group that may be picked before an OUT_SEQ write takes
+# effect, two cycles after it is accepted, and still be first offered on
+# m_axis_tob after that. The publisher picks at most once every two cycles,
+# so one pick can meet the write. We take an update picked earlier to be on
+# the port by then, unless m_axis_tob stalled shortly before, when one more
+# can wait behind the update held on the port.
+LATE_PICKS = 1
+LATE_PICKS_STALLED = 2
+STALL_MEMORY = 256
+
 
 class Mismatch(AssertionError):
     pass
@@ -57,6 +67,7 @@ class GroupTrack:
         self.gap_triggers = []
         self.snap_triggers = []
         self.out_seqs = []
+        self.late_picks = {}
 
         self.cursor = 0
         self.last_seq = 0
@@ -177,9 +188,16 @@ class Scoreboard:
         self.log = log
         self.tracks = [GroupTrack(group, 0) for group in range(groups)]
         self.updates = []
+        self.stalls = []
+        self.window = None
 
     def reset(self, edge):
         self.tracks = [GroupTrack(group, edge) for group in range(self.groups)]
+        self.stalls = []
+
+    def stall(self, edge):
+        """m_axis_tob held a beat with TREADY low at this edge."""
+        self.stalls.append(edge)
 
     # Log of the model
 
@@ -212,6 +230,7 @@ class Scoreboard:
         track = self.tracks[update.group]
         seq = update.seq
         kind = None
+        self.window = self._out_seq_window(track, update)
         if update.snapshot:
             pick = self._snapshot_entry(track, update)
             kind = "snapshot"
@@ -226,6 +245,10 @@ class Scoreboard:
         if pick is None:
             raise Mismatch(self._explain(track, update))
 
+        for position in track.out_seqs:
+            if track.cursor < position and pick.lo < position \
+                    and not self._before_effect(track, update, position):
+                track.late_picks[position] = track.late_picks.get(position, 0) + 1
         track.cursor = pick.lo
         track.last_seq = seq
         track.updates += 1
@@ -235,8 +258,40 @@ class Scoreboard:
         self.updates.append((kind, update))
         return kind
 
+    @staticmethod
+    def _offered(update):
+        return update.edge if update.offered is None else update.offered
+
+    def _before_effect(self, track, update, position):
+        """The update was on the port no later than the cycle after the
+        OUT_SEQ write at position, so it was picked before the write took
+        effect."""
+        return self._offered(update) <= track.points[position].edge + 1
+
+    def _late_limit(self, edge):
+        index = bisect_right(self.stalls, edge + 1)
+        stalled = index and self.stalls[index - 1] > edge + 1 - STALL_MEMORY
+        return LATE_PICKS_STALLED if stalled else LATE_PICKS
+
+    def _out_seq_window(self, track, update):
+        """Positions of the log that the OUT_SEQ writes not yet passed leave
+        to an update. One that was on the port before a write took effect
+        keeps the numbering from before it, and once the picks that can meet
+        the write have left, the rest take the written one."""
+        lo, hi = track.cursor, track.end
+        for position in track.out_seqs:
+            if position <= track.cursor:
+                continue
+            if self._before_effect(track, update, position):
+                hi = position - 1
+                break
+            if track.late_picks.get(position, 0) >= self._late_limit(track.points[position].edge):
+                lo = position
+        return lo, hi
+
     def _positions(self, track):
-        return range(track.cursor, track.end + 1)
+        lo, hi = self.window if self.window is not None else (track.cursor, track.end)
+        return range(lo, hi + 1)
 
     def _fit(self, track, test):
         fits = [p for p in self._positions(track) if test(p)]
@@ -317,6 +372,10 @@ class Scoreboard:
                  f" (or + 2 for a gap update)"]
         if track.snapshot is not None:
             lines.append(f"  a snapshot is in progress, entry {track.snapshot.next} due")
+        lo, hi = self.window
+        if (lo, hi) != (track.cursor, track.end):
+            lines.append(f"  OUT_SEQ writes leave it points {lo} to {hi} of {track.cursor} to {track.end}, "
+                         f"first offered at edge {self._offered(update)}")
         lines.append(f"  log since then (entry {update.entry} value, dirty, gap update owed):")
         shown = list(self._positions(track))
         if len(shown) > 24:

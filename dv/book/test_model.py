@@ -1259,14 +1259,21 @@ class Link:
             tops = [self.model.top(group, entry) for entry in range(42)]
             self.board.record(group, events, self.edge, tops)
 
-    def update(self, group, entry, value, snapshot=False, step=1):
+    def update(self, group, entry, value, snapshot=False, step=1, seq=None,
+               offered=None):
         from book.beats import Update
         self.edge += 1
-        self.seq[group] += step
+        self.seq[group] = self.seq[group] + step if seq is None else seq
         update = Update(group, entry, value[0], value[1], snapshot,
                         snapshot and entry == 0, snapshot and entry == 41,
-                        self.seq[group], self.edge)
+                        self.seq[group], self.edge, offered)
         return self.board.observe(update)
+
+    def snapshot_entry(self, group, entry, seq, offered):
+        """Snapshot entry sent at an edge of its own, offered at offered."""
+        self.edge = max(self.edge, offered)
+        return self.update(group, entry, self.model.top(group, entry),
+                           snapshot=True, seq=seq, offered=offered)
 
     def gap(self, group):
         return self.update(group, 0, (0, 0), step=2)
@@ -1350,3 +1357,65 @@ def test_scoreboard_republish_clears_dirty_bits():
     assert link.final() == []
     with pytest.raises(Mismatch, match='fits no state'):
         link.update(0, 0, (100, 5))
+
+
+def republish_then_out_seq(written):
+    """Group 0 LIVE at OUT_SEQ 44, a republish whose entries 0 and 1 leave
+    as 45 and 46, then OUT_SEQ written. Returns the link and the write's
+    edge."""
+    link = Link()
+    assert link.seq[0] == 44
+    assert link.model.write_reg(REPUBLISH, 1)
+    link.sync()
+    assert link.snapshot_entry(0, 0, 45, link.edge + 2) == 'snapshot'
+    assert link.snapshot_entry(0, 1, 46, link.edge + 2) == 'snapshot'
+    assert link.model.write_reg(group_register(0, G_OUT_SEQ), written)
+    link.sync()
+    return link, link.edge
+
+
+def finish_snapshot(link, first, seq, edge):
+    for entry in range(first, 42):
+        assert link.snapshot_entry(0, entry, seq, edge) == 'snapshot'
+        seq += 1
+        edge += 2
+    return seq - 1
+
+
+def test_scoreboard_out_seq_write_meets_a_pick():
+    # Entry 2 on the port in the cycle after the write keeps the old
+    # numbering, and entry 3 counts from the written 46 again
+    link, written_at = republish_then_out_seq(46)
+    assert link.snapshot_entry(0, 2, 47, written_at + 1) == 'snapshot'
+    assert link.snapshot_entry(0, 3, 47, written_at + 3) == 'snapshot'
+    assert finish_snapshot(link, 4, 48, written_at + 5) == 85
+    assert link.board.out_seq(0) == 85
+    assert link.final() == []
+
+
+def test_scoreboard_out_seq_write_in_effect():
+    from book.scoreboard import Mismatch
+
+    # An update on the port by the cycle after the write was picked
+    # before it took effect
+    link, written_at = republish_then_out_seq(0x80000000)
+    with pytest.raises(Mismatch, match='fits no state'):
+        link.snapshot_entry(0, 2, 0x80000001, written_at + 1)
+
+    # One update offered later may still have been picked before it, and
+    # the next must count from the written value
+    link, written_at = republish_then_out_seq(0x80000000)
+    assert link.snapshot_entry(0, 2, 47, written_at + 2) == 'snapshot'
+    with pytest.raises(Mismatch, match='fits no state'):
+        link.snapshot_entry(0, 3, 48, written_at + 4)
+    link, written_at = republish_then_out_seq(0x80000000)
+    assert link.snapshot_entry(0, 2, 47, written_at + 2) == 'snapshot'
+    assert link.snapshot_entry(0, 3, 0x80000001, written_at + 4) == 'snapshot'
+    assert finish_snapshot(link, 4, 0x80000002, written_at + 6) == 0x80000027
+    assert link.final() == []
+
+    # Once the written numbering is in use the old one never returns
+    link, written_at = republish_then_out_seq(0x80000000)
+    assert link.snapshot_entry(0, 2, 0x80000001, written_at + 2) == 'snapshot'
+    with pytest.raises(Mismatch, match='fits no state'):
+        link.snapshot_entry(0, 3, 48, written_at + 4)
