@@ -365,6 +365,7 @@ BOOK_SEED_DEFAULT := 3001
 BOOK_SEED.test_capacity := 3011
 BOOK_SEED.test_deep := 3019
 BOOK_SEED.test_opcodes := 3023
+BOOK_SEED.test_out_seq_race := 3089
 BOOK_SEED.test_publish := 3037
 BOOK_SEED.test_random := 3041
 BOOK_SEED.test_registers := 3049

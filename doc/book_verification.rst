@@ -210,6 +210,16 @@ gives another.
        changes dropped while it was disabled), a write that leaves an
        enable set sends nothing, and the enable of a ``STALE`` and of a
        ``SYNC`` group sends one gap update each.
+   * - ``test_out_seq_race``
+     - product
+     - ``OUT_SEQ`` written 2 to 22 cycles after a ``REPUBLISH`` of a
+       ``LIVE`` group with a book on all 42 sides, so that the write meets
+       every phase of the snapshot's picks. The written value is 0x2c with
+       the group at 0x2a before the republish, the sequence of the last
+       update seen, the one after it, one 5 older and one 0x80000000 away.
+       The updates picked before the write keep their numbers, the later
+       ones count from the written value, and ``OUT_SEQ`` reads the last
+       one sent.
    * - ``test_registers``
      - product
      - Reset values, access types and refusals, a counter clear in the
