@@ -144,6 +144,21 @@ of a ``LIVE`` enabled group, so a change that one of these covers may not
 be sent again after it. Every published value is thus a value that the
 model's book held after a whole message, since the entry was last sent.
 
+An ``OUT_SEQ`` write takes effect for the picks from two cycles after its
+handshake, and the port does not show when an update was picked. The
+monitor therefore notes the edge at which each head was first offered. An
+update first offered no later than the cycle after the write was picked
+before the write took effect, so it must fit a point ahead of the write and
+keep the old numbering. The first update of the group offered later may fit
+either side, because its pick can meet the write. Every update after that
+one must fit behind the write and count from the written value, and once an
+update has taken the written numbering the old one never returns. This
+takes an update to reach the port within two cycles of its pick while the
+port is ready, which the specification does not state. After a stall of
+``m_axis_tob`` in the 256 cycles up to the write we allow two such updates,
+the one picked behind the update held on the port and the one that meets
+the write.
+
 After quiescence the scoreboard reports changes, gap updates and snapshots
 still owed and last values that differ from the model's top. ``check_all``
 then reads every counter, ``STATE``, ``ORDER_COUNT``, ``LEAF_COUNT``, the
@@ -195,6 +210,16 @@ gives another.
        changes dropped while it was disabled), a write that leaves an
        enable set sends nothing, and the enable of a ``STALE`` and of a
        ``SYNC`` group sends one gap update each.
+   * - ``test_out_seq_race``
+     - product
+     - ``OUT_SEQ`` written 2 to 22 cycles after a ``REPUBLISH`` of a
+       ``LIVE`` group with a book on all 42 sides, so that the write meets
+       every phase of the snapshot's picks. The written value is 0x2c with
+       the group at 0x2a before the republish, the sequence of the last
+       update seen, the one after it, one 5 older and one 0x80000000 away.
+       The updates picked before the write keep their numbers, the later
+       ones count from the written value, and ``OUT_SEQ`` reads the last
+       one sent.
    * - ``test_registers``
      - product
      - Reset values, access types and refusals, a counter clear in the
