@@ -38,8 +38,8 @@ First review
        and the group is not granted again while that launch's speculation is
        open.
      - ``test_speculation.test_delayed_tail_with_cfg_write``,
-       ``test_sched.test_speculation_alone_and_hold``, qual checker (passed
-       stamps never decrease), top checker (stamps never decrease per entry)
+       ``test_sched.test_speculation_alone_and_hold``, top checker (launches
+       and quotes never go back in the group's event order)
    * - A late tail drops a launch that also carried committed work, and the
        committed update misses the saturated latency target.
      - high
@@ -270,7 +270,7 @@ hold what the new checker and tests found.
        macro, so the top's port delays count from one of its flops as the
        units' do. The specification states the window that the chip must
        match at each corner.
-     - ``make pnr-top`` (31,148 hold buffers, figures in the README)
+     - ``make pnr-top`` (29,284 hold buffers, figures in the README)
    * - Mutants M21, M31 and M32 survived with no finished proof, so with the
        two waivers five rows were neither killed nor proved, and
        ``make mutants`` still passed.

@@ -21,7 +21,10 @@ The scoreboard (``dv/tb/scoreboard.py``) checks the three invariants of the
 requirements on every quote:
 
 * the quote equals the model's implied at its stamp,
-* stamps never decrease per entry,
+* per entry, a quote never carries the stamp of an earlier event of its
+  group than the quote before it (stamps are placed by their event's
+  position in the model's log of the group, because serial order is not
+  transitive across jumps of 2^31 or more),
 * after quiescence every entry's last value equals the model's final state,
   and no quote repeated the value last sent for its entry.
 
@@ -86,6 +89,18 @@ ready or valid high in reset, reserved bits set).
      - at four groups, owed slots that must not pile up (weights 1, 2, 2, 2),
        a head that ends a packet and opens no speculation, and a
        configuration write inside a dropped launch
+   * - ``test_recovery``
+     - ``EXPECTED`` after a gap in ``LIVE`` and in ``SYNC``, and a group
+       rebuilt by a snapshot that starts at ``EXPECTED``
+   * - ``test_stamp_order``
+     - quotes whose stamps look serially older than the entry's last one
+       after snapshots 2^31 or more apart, around the whole sequence ring,
+       and after a gap of 2^31 - 1
+   * - ``test_worst``
+     - at four groups, ``WORST`` for tails held back 65,400 cycles to
+       2^18 + 500 cycles, and for each path that carries an old arrival to
+       the gate (a gap, a commit behind a late speculation, configuration
+       writes while held)
 
 The unit benches in ``dv/unit/`` cover the networks against the model, the
 store against a dictionary of the book, the scheduler's shares and grant
