@@ -807,13 +807,13 @@ a delivered layout come with its timing model.
      - Reference register, early and late (ps)
      - Outside registers must see the clock within (ps)
    * - Slow (WC)
-     - 279.8 to 340.5
-     - 295.9 and 325.0
-     - 270.9 to 350.0
+     - 273.3 to 345.6
+     - 280.0 and 308.6
+     - 255.0 to 333.6
    * - Fast (BC)
-     - 160.1 to 207.4
-     - 176.4 and 194.3
-     - 151.4 to 219.3
+     - 162.8 to 209.3
+     - 168.8 and 186.6
+     - 143.8 to 211.6
 
 Within that window every path through a port has 550 ps outside the block
 at the slow corner: from the outside register's clock edge to the input pin,
