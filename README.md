@@ -85,21 +85,25 @@ in every test, from the weights of the calendar in force. Over the whole of
 21 of 24 at weights (8, 1, ..., 1).
 
 Synthesis of the full design at the ASAP7 slow corner with the register-file
-macros (`make synth`) gives 170,083 cells, 42,259 flops and 28
+macros (`make synth`) gives 168,047 cells, 42,342 flops and 28
 `fakeregfile_128x64` macros. The tool's estimate after layout meets the
-1,667 ps clock with 16 ps to spare. The per-unit slack below is taken before
-any repair (ideal clocks, wires by fan-out).
+1,667 ps clock with 2 ps to spare. The per-unit slack below is taken before
+any repair (ideal clocks, wires by fan-out). The reset is not buffered before
+placement, so paths from `rst` are listed apart.
 
-| Unit | Cells | Flops | Macros | Worst setup slack before repair (ps) |
-|---|---|---|---|---|
-| `adm_net_outright` (two lanes) | 49,209 | 13,107 | 0 | -58.0 |
-| `adm_net_spread` | 35,005 | 9,444 | 0 | -6.4 |
-| `adm_store` | 20,585 | 5,743 | 7 | 152.9 |
-| `adm_sched` | 17,705 | 3,726 | 0 | 181.3 |
-| `adm_csr` | 17,498 | 3,305 | 0 | 118.5 |
-| `adm_conflate` | 17,004 | 3,285 | 21 | -41.7 |
-| `adm_ingress` | 7,585 | 1,904 | 0 | 136.9 |
-| `adm_qual` | 5,455 | 1,745 | 0 | 133.4 |
+| Unit | Cells | Flops | Macros | Worst setup slack before repair (ps) | Worst from `rst` (ps) |
+|---|---|---|---|---|---|
+| `adm_net_outright` (two lanes) | 48,885 | 13,107 | 0 | -48.7 | 655.8 |
+| `adm_net_spread` | 34,743 | 9,444 | 0 | -0.8 | 734.0 |
+| `adm_store` | 19,699 | 5,743 | 7 | 329.3 | 244.4 |
+| `adm_sched` | 17,795 | 3,764 | 0 | 146.0 | -69.7 |
+| `adm_csr` | 16,880 | 3,306 | 0 | 225.4 | 182.2 |
+| `adm_conflate` | 16,752 | 3,285 | 21 | -47.0 | 182.0 |
+| `adm_ingress` | 7,625 | 1,908 | 0 | 98.0 | 183.0 |
+| `adm_qual` | 5,629 | 1,785 | 0 | 293.3 | 554.7 |
+
+The `rst` path of `adm_sched` fans out to 143 loads before the calendar's
+progress registers, and the layouts buffer it.
 
 ### Layout
 
@@ -123,29 +127,27 @@ because launch and capture share one edge and the period jitter of the
 50 ps setup figure drops out. Hold repair then adds buffers only on short
 paths, and the cap on hold buffers no longer needs to be lifted.
 
-The table gives the last run of each unit on the final RTL
-(`make pnr-<unit>` and `make equiv-<unit>`, the two steps that `make pnr`
-runs for each unit). Cells are standard cells, fill excluded. "Before" is
-the previous release candidate, with the input minimum at 40 ps from the
-clock port and 50 ps of uncertainty on hold. Every unit has every net
-routed, no router DRC violation, and its routed netlist proved equal to its
-RTL. The layout config and scripts have since gained the settings of the
-whole-engine and whole-gate layouts, which leave every unit's settings as
-they were. On the final config `make pnr-adm_qual` gave the figures of the
-table again exactly, and so did `make pnr-adm_store` once the whole-engine
-settings were in. `adm_conflate` and `adm_csr` also have an `instance_id`
-port, which the SDC had taken as the mark of the whole engine, so these two
-units had counted their port delays from the clock port with `instance_id`
-untimed. They now take the reference flop like the other units and were laid
-out and checked again, and their rows give the new run. The other four units
-were not run again.
+The table gives the last run of each unit (`make pnr-<unit>` and
+`make equiv-<unit>`, the two steps that `make pnr` runs for each unit).
+Cells are standard cells, fill excluded. "Before" is an earlier release
+candidate, with the input minimum at 40 ps from the clock port and 50 ps of
+uncertainty on hold. Every unit has every net routed, no router DRC
+violation, and its routed netlist proved equal to its RTL. The rows of
+`adm_qual`, `adm_csr`, `adm_ingress` and `adm_sched` are runs on the RTL of
+this release, with the 17-bit arrival times. The last three were laid out
+from RTL that differed from it only in a comment of `rtl/adm_arrival.vh`,
+and their equivalence was proved again against the final RTL. `adm_store`
+and `adm_conflate` last ran on the present config, and `adm_net_spread`
+and `adm_net_outright_lane` before the settings of the whole-engine and
+whole-gate layouts joined it, which leave every unit's settings as they
+were.
 
 | Unit | Cells before | Cells after synthesis | Cells after layout | Slow corner setup / hold (ps) | Fast corner setup / hold (ps) |
 |---|---|---|---|---|---|
-| `adm_qual` | 14,541 | 5,597 | 9,018 | 131.1 / 33.3 | 627.0 / 14.7 |
-| `adm_csr` | 23,318 | 17,373 | 18,905 | 110.6 / 29.3 | 316.2 / 14.7 |
-| `adm_ingress` | 11,979 | 7,482 | 8,879 | 118.6 / 35.1 | 316.8 / 15.2 |
-| `adm_sched` | 26,305 | 17,979 | 20,202 | 124.5 / 24.8 | 605.8 / 13.7 |
+| `adm_qual` | 14,541 | 5,724 | 9,337 | 128.9 / 34.1 | 606.0 / 13.4 |
+| `adm_csr` | 23,318 | 17,438 | 18,935 | 102.3 / 31.9 | 314.9 / 15.3 |
+| `adm_ingress` | 11,979 | 7,491 | 8,923 | 99.1 / 30.1 | 311.0 / 14.8 |
+| `adm_sched` | 26,305 | 18,166 | 20,674 | 126.8 / 40.7 | 613.0 / 14.2 |
 | `adm_net_spread` | 82,588 | 37,960 | 49,655 | 201.0 / 42.8 | 661.3 / 10.9 |
 | `adm_net_outright_lane` | 52,550 | 25,444 | 33,132 | 211.4 / 26.9 | 724.4 / 13.5 |
 | `adm_store` | 47,298 | 25,699 | 34,846 | 288.3 / 28.6 | 689.7 / 14.4 |
@@ -153,7 +155,7 @@ were not run again.
 
 The synthesized netlist of `make synth` leaves reset with every control
 output known when started from unknown values, and passes
-all nine cases of `test_pricing` in 1,059 s of simulation (`make gate-sim`).
+all nine cases of `test_pricing` in 1,292 s of simulation (`make gate-sim`).
 
 ### Whole-engine layout
 
@@ -171,73 +173,72 @@ the time ours do. The SDC therefore counts the top's port delays from the
 clock pin of one of its flops (`u_conflate.a_group_reg[0]` in this layout),
 as it does for the units, with the skew to the outside registers in the
 clock uncertainty. The specification (Clock integration) gives the
-integrator the window that the chip must match at each corner. The previous
-layout counted from the clock port with the outside clock ideal, so hold
-repair padded every input by the engine's own insertion delay. The tables
-give both layouts of `make pnr-top`.
+integrator the window that the chip must match at each corner. An earlier
+layout that counted from the clock port with the outside clock ideal needed
+43,948 hold buffers, because hold repair padded every input by the engine's
+own insertion delay. The tables give the layout of this release.
 
-| Figure | WC, clock port | WC, reference flop | BC, clock port | BC, reference flop |
-|---|---|---|---|---|
-| Worst setup / hold slack (ps) | 39.1 / 60.7 | 114.4 / 34.7 | 302.3 / 14.3 | 326.3 / 14.4 |
-| Worst path through a port, setup / hold (ps) | 39.1 / not reported | 138.6 / 34.7 | not reported | 326.3 / 18.8 |
-| Worst setup / hold slack between two units (ps) | 191.1 / 60.7 | 280.5 / 72.7 | 935.6 / 15.5 | 980.1 / 17.7 |
-| Clock insertion delay (ps) | 287.2 to 360.8 | 279.8 to 340.5 | 171.9 to 218.7 | 160.1 to 207.4 |
-| Clock at the reference flop, early and late (ps) | | 295.9 and 325.0 | | 176.4 and 194.3 |
-
-| Figure (`make pnr-top`) | Clock port | Reference flop |
+| Figure (`make pnr-top`) | WC | BC |
 |---|---|---|
-| Cells after synthesis | 171,167 | 171,229 |
-| Standard cells after layout, fill excluded | 247,478 | 233,558 |
-| Hold buffers | 43,948 (counted by name) | 31,148 (repair's report) |
-| Taps | 16,942 | 16,942 |
-| Core | 332.3 by 332.1 um (110,362 um², 30%) | 332.4 by 332.1 um (110,380 um², 30%) |
-| Equivalence of the routed netlist (`make equiv-top`) | proved in 101 s | proved in 94 s, and in 182 s on a second run of the same layout |
+| Worst setup / hold slack (ps) | 180.0 / 57.4 | 356.0 / 12.2 |
+| Worst path through a port, setup / hold (ps) | 217.0 / 59.0 | 356.0 / 20.8 |
+| Worst setup / hold slack between two units (ps) | 273.1 / 58.0 | 964.3 / 18.0 |
+| Clock insertion delay (ps) | 273.3 to 345.6 | 162.8 to 209.3 |
+| Clock at the reference flop, early and late (ps) | 280.0 and 308.6 | 168.8 and 186.6 |
 
-The worst slow-corner setup path is now the adder stage of the outright
-lane (114.4 ps), and the worst one through a port runs from `rst` to
-`s_axil_bvalid` with no register. The worst paths between two units run
-from `u_net_outright` to `u_qual` at both corners. Every net is routed with
-no router DRC violation, and every port carries a minimum and a maximum
-delay. `instance_id` is now timed like the other inputs, where it had been
-a false path.
+| Figure | Value |
+|---|---|
+| Cells after synthesis (`make pnr-top`) | 174,536 |
+| Standard cells after layout, fill excluded (`make pnr-top`) | 234,347 |
+| Hold buffers, from the repair's report (`make pnr-top`) | 29,284 |
+| Taps (`make pnr-top`) | 16,976 |
+| Core (`make pnr-top`) | 333.4 by 333.2 um (111,099 um²) |
+| Equivalence of the routed netlist (`make equiv-top`) | proved in 95 s |
+
+The worst slow-corner setup path is the adder stage of the outright lane
+(180.0 ps), and the worst one through a port runs from `rst` to
+`s_axil_bvalid` with no register (`m_axis_tvalid` at the fast corner). The
+worst setup paths between two units run from `u_net_outright` to `u_qual`
+at both corners, and the worst hold paths from `u_net_spread` to `u_qual`.
+Every net is routed with no router DRC violation, and every port carries a
+minimum and a maximum delay, `instance_id` included.
 
 The hold buffers are the sum of what the repair reports having inserted
-(29,791 after the clock tree and 1,357 after global routing). The split
-below goes by the names the repair gives them, which add up to the same
-31,148. A buffer counts for the unit of the nearest register or macro
-downstream of it, and for a port path when the nearest start point upstream
-is an input port. Only 40 buffers now pad paths from input ports (8 of them
-on the way to an output), and 49 more pad register paths to the outputs.
-The rest pad short register-to-register paths, which need the
-25 ps hold uncertainty and the 25 ps repair margin of the top beyond a
-flop's clock-to-output. That padding is a separate matter and is left as
-it is. It takes 9,586 buffers in `u_net_spread` and 8,158 in the two lanes
-of `u_net_outright`, more than the unit layouts (about 5,100 and 3,200 a
-lane), which repair with a 15 ps margin.
+(28,688 after the clock tree and 596 after global routing). The split below
+goes by the names the repair gives them, which add up to the same 29,284. A
+buffer counts for the unit of the nearest register or macro downstream of
+it, and for a port path when the nearest start point upstream is an input
+port. Only 63 buffers pad paths from input ports (8 of them on the way to
+an output), and 6 more pad register paths to the outputs. The rest pad
+short register-to-register paths, which need the 25 ps hold uncertainty and
+the 25 ps repair margin of the top beyond a flop's clock-to-output. That
+padding is left as it is. It takes 9,400 buffers in `u_net_spread` and
+7,195 in the two lanes of `u_net_outright`, more than the unit layouts
+(about 5,100 and 3,200 a lane), which repair with a 15 ps margin.
 
 | Unit the buffers feed | From registers | From input ports |
 |---|---|---|
-| `u_net_spread` | 9,586 | 0 |
-| `u_net_outright` (two lanes) | 8,158 | 0 |
-| `u_store` | 5,559 | 0 |
-| `u_conflate` | 2,678 | 0 |
-| `u_qual` | 1,522 | 0 |
-| `u_sched` | 1,504 | 0 |
-| `u_ingress` | 1,077 | 17 |
-| `u_csr` | 975 | 15 |
-| output ports | 49 | 8 |
+| `u_net_spread` | 9,400 | 0 |
+| `u_net_outright` (two lanes) | 7,195 | 0 |
+| `u_store` | 5,258 | 0 |
+| `u_conflate` | 2,497 | 0 |
+| `u_qual` | 1,512 | 0 |
+| `u_sched` | 1,367 | 0 |
+| `u_ingress` | 1,049 | 28 |
+| `u_csr` | 937 | 27 |
+| output ports | 6 | 8 |
 
 ### Known issues
 
 - The engine's port timing holds only on a chip whose clock tree reaches
   the registers outside the engine within the window of the specification's
-  clock integration rule (270.9 to 350.0 ps at the slow corner and 151.4 to
-  219.3 ps at the fast one in this layout). A chip that clocks them from an
+  clock integration rule (255.0 to 333.6 ps at the slow corner and 143.8 to
+  211.6 ps at the fast one in this layout). A chip that clocks them from an
   unbalanced point sees the insertion delay again on every port path.
-- In the whole-engine layout the register clock pins spread over 47.3 ps at
+- In the whole-engine layout the register clock pins spread over 46.5 ps at
   the fast corner, more than the 25 ps of hold uncertainty that the unit
   layouts allow for the neighbour register. The paths between units still
-  meet hold there (17.7 ps at the worst), but the unit figures hold only for
+  meet hold there (18.0 ps at the worst), but the unit figures hold only for
   a top whose trees are balanced as well as this one.
 - The service bound for any weights is not proved unbounded, after two
   attempts. At four groups the launcher is proved to follow the walk on
@@ -264,11 +265,14 @@ lane), which repair with a 15 ps margin.
   to the outright lane, on short register-to-register paths that need
   40 ps (uncertainty and repair margin) beyond the flop's clock-to-output.
   In the whole-engine layout, with its 25 ps repair margin, the same paths
-  take 9,586 and 8,158 (both lanes) of its 31,148 hold buffers.
+  take 9,400 and 7,195 (both lanes) of its 29,284 hold buffers.
 - `make synth` reports negative setup slack before repair on the adder stage
-  of the outright lane (-58 ps) and in conflate (-42 ps). The tool's layout
-  estimate meets the clock with 16 ps, and after layout the outright lane
-  meets it with 211.4 ps and conflate with 376.3 ps.
+  of the outright lane (-48.7 ps), in conflate (-47.0 ps), in the spread
+  network (-0.8 ps), and from the unbuffered `rst` into the scheduler's
+  calendar (-69.7 ps). The tool's layout estimate meets the clock with 2 ps,
+  and after layout the outright lane meets it with 211.4 ps, conflate with
+  376.3 ps, the spread network with 201.0 ps and the scheduler with
+  126.8 ps.
 - A group is loading for seven cycles after its grant and a slot is six, so
   a group is never granted in two consecutive slots and a weight share above
   one half cannot be given.
@@ -277,8 +281,6 @@ lane), which repair with a 15 ps margin.
   followed by one more launch of its group, so a late tail costs its group
   one extra slot. A grant can also be decided on a speculation whose tail
   was accepted one cycle earlier, which then launches with nothing new.
-- The service-time counter is 16 bits, so a service time of more than 65,535
-  cycles is not measured correctly.
 
 ## Pre-trade risk gate
 
