@@ -470,8 +470,8 @@ of ``make test-book-units``, on the design as it stands with this document.
      - Result
      - Outcome
    * - ``make test-book``
-     - 146 tests: 63 in 13 modules (two of them also from a random
-       initial state) and 83 model cases
+     - 153 tests: 68 in 14 modules (two of them also from a random
+       initial state) and 85 model cases
      - all passed
    * - ``make test-book-units``
      - ``orders``, ``levels`` and ``ingress`` benches
