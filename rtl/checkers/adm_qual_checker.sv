@@ -112,7 +112,7 @@ module adm_qual_checker #(
         end
       end
 
-      // Verilator's coverage build hands this checker stale top bits of the
+      // The coverage build in Verilator hands this checker stale top bits of the
       // queue array, which the RTL writes at a computed index, so this runs
       // in the simulator only.
 `ifndef VERILATOR

@@ -456,7 +456,7 @@ module adm_sched_checker #(
         && !(event_valid && (event_group == GROUP_W'(g)))
         && !(repend_valid && (repend_group == GROUP_W'(g)));
 
-    // Verilator's coverage build hands this checker stale values of
+    // The coverage build in Verilator hands this checker stale values of
     // arrival_reg, which the RTL writes at a computed index, so these two run
     // in the simulator only.
 `ifndef VERILATOR
