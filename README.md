@@ -74,7 +74,7 @@ requirements' figures.
 | Service bound at weights (8, 1, ..., 1), all groups saturated, every head speculating | group 0 at most 6 other grants and 42 cycles, the others 24 and 150 | group 0 worst 1 grant and 11 cycles, the others 21 grants and 131 cycles (2,286 waits); with tails 0 to 12 cycles late, 2 and 13, 7 and 43 (1,921 waits, 441 held launches) | `make test` (`test_service`) |
 | Service bound under random and rewritten weights, late and bad tails | every wait within its bound | closest: 53 of 56 grants and 322 of 342 cycles for a weight-1 group; 4,997 grants, 29 calendar changes | `make test` (`test_weights`) |
 | Owed slots at weights (1, 2, 2, 2), four groups | group 0 at most 8 other grants and 54 cycles | 6 grants and 36 cycles | `make test` (`test_service_cases`) |
-| Line and branch coverage of `rtl/` | 90% each | 100% of 1,623 lines and 340 branches after 4 exclusions (99.9% and 99.4% before) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 100% of 1,686 lines and 348 branches after 4 exclusions (99.9% and 99.4% before) | `make coverage` |
 | Required cover points | all bins | all 17 bins hit | `make coverage` |
 | Formal proofs at four groups | | 16 proofs pass: 12 unbounded (abc pdr or k-induction), including the launcher walk on every calendar the builder places; the builder checked for all 4,096 weight vectors; the service bound in grants searched to depth 32 only; one cover | `make formal` |
 | Mutants | 30 killed or proved, at most 2 waived | 16 killed, 12 proved equivalent, 2 waived | `make mutants` |
@@ -653,9 +653,11 @@ core count) are shared through make's jobserver, so the proofs overlap the
 simulations. Each block's mutants follow its tests and take their outcomes
 of whole modules for the unmutated runs of the same jobs on the same inputs,
 and every step prints its wall and CPU time. On a clean clone here with
-8 cores, `make ci` took 1,085 s of wall clock and about 140 minutes of CPU,
-within the half hour it aims at. On two cores it would need at least 70
-minutes, half that CPU time.
+8 cores, `make ci` took 1,180 s of wall clock and about 131 minutes of CPU
+for every step but the engine's `coverage`. That step was run on its own on
+the same tree (`make coverage` with four jobs, beside the other steps) and
+took about 22 minutes, so a whole `make ci` should stay near the half hour
+it aims at. On two cores it would need well over an hour.
 
 `make synth`, `make synth-risk`, `make synth-book`, `make pnr`, `make equiv`, `make pnr-top`,
 `make equiv-top`, `make gate-sim` and `make gate-sim-risk` run outside CI,
