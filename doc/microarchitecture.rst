@@ -340,10 +340,16 @@ At the gate qual sets ``pass_service`` to 0xFFFF when the arrival is aged or
 the difference is 65,536 or more, and to the difference otherwise. The
 service time is therefore exact up to 65,534 cycles and reads 0xFFFF from
 65,535 on, however long the wait. ``WORST`` keeps the largest, so it
-saturates in the same way. For example, a head accepted at ``timestamp`` 0x00010 whose launch passes
-131,088 cycles later sees ``timestamp`` 0x00020 again, and the bare
-difference would say 16 cycles. Its arrival became aged at the end of the
-second block, so the service time is 0xFFFF.
+saturates in the same way. For example, a head accepted at ``timestamp``
+0x00010 whose launch passes 131,088 cycles later sees ``timestamp`` 0x00020
+again, and the bare difference would say 16 cycles. Its arrival became aged
+at the end of the second block, so the service time is 0xFFFF.
+
+Qual keeps the subtract off its head select. Each of the two queue entries
+registers its arrival's age for the next cycle, ``timestamp`` − arrival + 1,
+and the gate only picks the head's age and saturates it. A descriptor is
+queued at least 8 cycles before its row 0, so the registered age is always
+ready in the gate cycle.
 
 Conflate
 --------
