@@ -29,7 +29,7 @@ FORMAL_PROOFS := \
 	sched.build_start
 
 FORMAL_RESULTS = $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
-FORMAL_SOURCES = $(wildcard formal/*.sby formal/*.sv formal/*.v) rtl/adm_defs.vh \
+FORMAL_SOURCES = $(wildcard formal/*.sby formal/*.sv formal/*.v) rtl/adm_defs.vh rtl/adm_arrival.vh \
   rtl/adm_sched.v rtl/adm_sched_calendar.v rtl/adm_sched_launcher.v rtl/adm_conflate.v
 
 .PHONY: formal formal-proofs
