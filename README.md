@@ -653,11 +653,10 @@ core count) are shared through make's jobserver, so the proofs overlap the
 simulations. Each block's mutants follow its tests and take their outcomes
 of whole modules for the unmutated runs of the same jobs on the same inputs,
 and every step prints its wall and CPU time. On a clean clone here with
-8 cores, `make ci` took 1,180 s of wall clock and about 131 minutes of CPU
-for every step but the engine's `coverage`. That step was run on its own on
-the same tree (`make coverage` with four jobs, beside the other steps) and
-took about 22 minutes, so a whole `make ci` should stay near the half hour
-it aims at. On two cores it would need well over an hour.
+8 cores, `make ci` took 1,566 s of wall clock and about 191 minutes of CPU,
+a little over the half hour it aims at, with the engine's `coverage` the
+last step to end. On two cores it would need at least 95 minutes, half that
+CPU time.
 
 `make synth`, `make synth-risk`, `make synth-book`, `make pnr`, `make equiv`, `make pnr-top`,
 `make equiv-top`, `make gate-sim` and `make gate-sim-risk` run outside CI,
