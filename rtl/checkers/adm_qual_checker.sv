@@ -93,7 +93,9 @@ module adm_qual_checker #(
   // Aged bits of the queued arrivals. A held entry becomes aged at the end of
   // a 2^16-cycle block when its top bit differs from the stamp's, and stays
   // aged. Only entries written since reset are checked, because the queue
-  // array is not reset.
+  // array is not reset. We hold the previous cycle's values in registers of
+  // each loop iteration, because Verilator 5.052 keeps one history of $past
+  // and |=> for a net declared in a generate loop across all its iterations.
   wire block_end = &timestamp[`ADM_SERVICE_W-1:0];
   genvar e;
   generate
@@ -102,6 +104,8 @@ module adm_qual_checker #(
       wire aged_next = desc_aged_reg[e] ||
           (block_end && (desc_arrival_top[e] != timestamp[`ADM_TIME_W-1]));
       reg written;
+      reg hold_reg;
+      reg predicted_aged_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -109,16 +113,13 @@ module adm_qual_checker #(
         end else if (entry_write) begin
           written <= 1'b1;
         end
+        hold_reg <= !rst && written && !entry_write;
+        predicted_aged_reg <= aged_next;
       end
 
-      // The coverage build in Verilator hands this checker stale top bits of the
-      // queue array, which the RTL writes at a computed index, so this runs
-      // in the simulator only.
-`ifndef VERILATOR
       assert property (@(posedge clk) disable iff (rst || rst_sampled)
-          written && !entry_write |=> desc_aged_reg[e] == $past(aged_next))
+          hold_reg |-> desc_aged_reg[e] == predicted_aged_reg)
       else $error("qual: aged bit of descriptor entry %0d broke the block rule while held", e);
-`endif
     end
   endgenerate
 

@@ -447,27 +447,37 @@ module adm_sched_checker #(
   // Aged bits of the oldest arrivals. A held arrival becomes aged at the end
   // of a 2^16-cycle block when its top bit differs from the stamp's, and
   // stays aged. A configuration write alone stamps its own cycle, unaged.
+  // We hold the previous cycle's values in registers of each loop iteration,
+  // because Verilator 5.052 keeps one history of $past and |=> for a net
+  // declared in a generate loop across all its iterations.
   localparam TIME_TOP = `ADM_TIME_W - 1;
   wire block_end = &timestamp[`ADM_SERVICE_W-1:0];
+  logic [`ADM_TIME_W-1:0] last_timestamp_reg;
+  always_ff @(posedge clk) last_timestamp_reg <= timestamp;
+
   for (genvar g = 0; g < GROUPS; g++) begin : g_arrival
     wire arrival_load = set_now[g] && (!pending[g] || snapshot[g]);
     wire aged_next = arrival_aged[g] || (block_end && (arrival[g][TIME_TOP] != timestamp[TIME_TOP]));
     wire write_alone = cfg_write_valid && (cfg_write_group == GROUP_W'(g))
         && !(event_valid && (event_group == GROUP_W'(g)))
         && !(repend_valid && (repend_group == GROUP_W'(g)));
+    logic hold_reg;
+    logic predicted_aged_reg;
+    logic fresh_reg;
 
-    // The coverage build in Verilator hands this checker stale values of
-    // arrival_reg, which the RTL writes at a computed index, so these two run
-    // in the simulator only.
-`ifndef VERILATOR
+    always_ff @(posedge clk) begin
+      hold_reg <= !rst && !arrival_load;
+      predicted_aged_reg <= aged_next;
+      fresh_reg <= !rst && write_alone && arrival_load;
+    end
+
     assert property (@(posedge clk) disable iff (rst || rst_sampled)
-        !arrival_load |=> arrival_aged[g] == $past(aged_next))
+        hold_reg |-> arrival_aged[g] == predicted_aged_reg)
     else $error("sched: aged bit of group %0d broke the block rule while its arrival was held", g);
 
     assert property (@(posedge clk) disable iff (rst || rst_sampled)
-        write_alone && arrival_load |=> !arrival_aged[g] && (arrival[g] == $past(timestamp)))
+        fresh_reg |-> !arrival_aged[g] && (arrival[g] == last_timestamp_reg))
     else $error("sched: configuration write of group %0d did not stamp a fresh arrival", g);
-`endif
   end
 
   // Descriptor seven cycles after its grant

@@ -253,13 +253,6 @@ padding is left as it is. It takes 9,400 buffers in `u_net_spread` and
 - The equivalence proofs of the proved mutants run by their own command
   (`dv/mutants/eqy/prove.py`, about 22 minutes), not in `make mutants`, so a
   change to a proved row's RTL must be followed by a rerun by hand.
-- In the Verilator build of `make coverage` the scheduler checker and the
-  qual checker read stale values of two arrays that the RTL writes at a
-  computed index (`arrival_reg`, which read 0 one cycle after a
-  configuration write had stamped it, and the descriptor queue). The three
-  assertions on held arrivals and their aged bits are therefore compiled
-  for the simulator only, where `make test` runs them. The cause inside
-  Verilator was not found.
 - The register-file macros of `adm_store` and `adm_conflate` are placed by
   `syn/macro_place.tcl`, which assumes the platform's M5 supply pairs repeat
   every 5.4 um from 0.3 um inside the core. A change of the power grid must
