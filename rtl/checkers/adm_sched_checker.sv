@@ -452,6 +452,9 @@ module adm_sched_checker #(
   // declared in a generate loop across all its iterations.
   localparam TIME_TOP = `ADM_TIME_W - 1;
   wire block_end = &timestamp[`ADM_SERVICE_W-1:0];
+
+  // Registered stamp, since $past(timestamp) inside the loop let a
+  // configuration stamp one cycle off pass in Verilator 5.052
   logic [`ADM_TIME_W-1:0] last_timestamp_reg;
   always_ff @(posedge clk) last_timestamp_reg <= timestamp;
 
